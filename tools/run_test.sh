@@ -111,7 +111,7 @@ do_run() {
   local obj_dir=$BUILD_DIR/obj/$sim/$obj_name
   local run_dir=$BUILD_DIR/test/$sim/$test/$seed
   local log=$run_dir/run.log
-  local plusargs=("${test_args[@]}" "+build=$PWD/$gen_dir")
+  local plusargs=("${test_args[@]}" "+build=$PWD/$gen_dir" "+run=$PWD/$run_dir")
   local rc=0 status
 
   rm -rf "$run_dir"
@@ -151,6 +151,16 @@ do_run() {
     status=PASS
   else
     status=FAIL
+  fi
+
+  # A generator that leaves a file named check asks for a model check of
+  # what the run wrote, and a check that fails or cannot run fails the test.
+  if [[ $status == PASS && -n $top_name && -f $gen_dir/check ]]; then
+    if ! timeout "$TEST_TIMEOUT" "$PYTHON" dv/model/check_case.py "$top_name" "$PWD/$gen_dir" \
+      "$PWD/$run_dir" >> "$log" 2>&1; then
+      echo "TEST FAILED in the model check" >> "$log"
+      status=FAIL
+    fi
   fi
   echo "$status" > "$run_dir/status"
 }
