@@ -1,0 +1,473 @@
+# ---------------------------------------------------------------------------
+# cases_path.py  Top-level tests of the sample path, one function each
+# ---------------------------------------------------------------------------
+
+from dataclasses import replace
+
+import numpy as np
+
+import channel
+import checker
+import calibrate
+import reference
+from bench import CUSTOM_TARGET, Bench, DRAIN_CYCLES, RECORD_TIMEOUT
+from cases import expect_abort, finish, test, user_pattern
+
+
+def mark_with_errors(flips, mark=0x1ACFFC1D):
+    for bit in flips:
+        mark ^= 1 << (31 - bit)
+    return mark
+
+
+@test
+def sync_fail(build_dir):
+    """Mark within tolerance, one bit too many, marks outside the window, then SYNC_FAIL."""
+    setup = checker.Setup(custom_target=CUSTOM_TARGET, lock_fail=8)
+    bench = Bench(rate=3.0, pw50=2.5, setup=setup)
+    s = bench.script
+    infos = [bench.gate("prbs11", samples=4300, sync=mark_with_errors((0, 9, 31))),
+             bench.gate("prbs11", samples=4300, sync=mark_with_errors((1, 2, 3, 30))),
+             bench.gate("prbs11", samples=4300),
+             bench.gate("prbs11", samples=4300, sync=False),
+             bench.gate("prbs11", samples=4300, sync=False),
+             bench.gate("prbs11", samples=4300, sync=False),
+             bench.gate("prbs11", samples=4300, sync=False),
+             bench.gate("prbs11", samples=4300)]
+    model = bench.measure_model("prbs11", "epr4", 0, infos)
+    s.timeout(infos[-1].fall_cycle + 100000)
+    bench.start()
+    bench.push_measure("prbs11", "epr4", 0, cookie=0x700)
+    s.play()
+    s.ring(1, infos[-1].fall_cycle + RECORD_TIMEOUT)
+    bench.expect_measure(model, 0x700, "SYNC_FAIL")
+    s.wait_play()
+    bench.notes.update(status=model.status, sync=[g.sync_index for g in model.gates])
+    return finish(bench, build_dir)
+
+
+@test
+def lock_fail(build_dir):
+    """Gates whose data never lock end the measure with LOCK_FAIL."""
+    setup = checker.Setup(custom_target=CUSTOM_TARGET, lock_fail=3, sync_fail=8)
+    bench = Bench(rate=3.0, pw50=2.5, setup=setup)
+    s = bench.script
+    infos = [bench.gate("prbs15", samples=4300),
+             bench.gate("prbs9", samples=4300),
+             bench.gate("prbs9", samples=4300),
+             bench.gate("prbs15", samples=4300, data_level=0),
+             bench.gate("prbs15", samples=4300)]
+    model = bench.measure_model("prbs15", "epr4", 0, infos)
+    s.timeout(infos[-1].fall_cycle + 100000)
+    bench.start()
+    bench.push_measure("prbs15", "epr4", 0, cookie=0x710)
+    s.play()
+    s.ring(1, infos[-1].fall_cycle + RECORD_TIMEOUT)
+    bench.expect_measure(model, 0x710, "LOCK_FAIL")
+    s.wait_play()
+    bench.notes.update(status=model.status, gates=model.counter("GATES"))
+    return finish(bench, build_dir)
+
+
+@test
+def lock_fail_bits(build_dir):
+    """A lasting loss inside an unbounded gate ends with LOCK_FAIL after lock_fail_bits."""
+    setup = checker.Setup(custom_target=CUSTOM_TARGET, lock_fail=0, lock_fail_bits=3000)
+    bench = Bench(rate=3.0, pw50=2.5, setup=setup)
+    s = bench.script
+    info = bench.gate("prbs23", samples=14000, edits=[("burst", 2500, 9000)])
+    model = bench.measure_model("prbs23", "epr4", 0, [info])
+    s.timeout(info.fall_cycle + 100000)
+    bench.start()
+    bench.push_measure("prbs23", "epr4", 0, cookie=0x720)
+    s.play()
+    s.ring(1, info.fall_cycle + RECORD_TIMEOUT)
+    bench.expect_measure(model, 0x720, "LOCK_FAIL")
+    s.wait_play()
+    bench.notes.update(status=model.status, end=model.gates[0].end,
+                       loss=model.gates[0].loss_bits)
+    return finish(bench, build_dir)
+
+
+@test
+def relock_slip_prbs(build_dir):
+    """Error events of every class, a burst that forces relock, and slips of +3 and -2."""
+    bench = Bench(rate=3.0, pw50=2.5)
+    s = bench.script
+    events = [("flip", 600, 1), ("flip", 700, 2), ("flip", 800, 1), ("flip", 802, 1),
+              ("flip", 900, 1), ("flip", 906, 1), ("flip", 1000, 16), ("flip", 1100, 20),
+              ("flip", 1200, 5), ("flip", 1300, 3), ("flip", 1304, 2)]
+    events += [("flip", 1400 + 40 * k, k + 1) for k in range(15)]
+    first = bench.gate("prbs15", samples=6000, edits=events)
+    second = bench.gate("prbs15", samples=8000, edits=[("burst", 1500, 400)])
+    third = bench.gate("prbs15", samples=9000, edits=[("insert", 2000, 3), ("delete", 5000, 2)])
+    infos = [first, second, third]
+    model = bench.measure_model("prbs15", "epr4", 0, infos)
+    s.timeout(third.fall_cycle + 100000)
+    bench.start()
+    bench.push_measure("prbs15", "epr4", 0, cookie=0x730)
+    s.play()
+    s.wait_line(third.fall_cycle + DRAIN_CYCLES)
+    bench.push_abort(0x731)
+    s.ring(2, RECORD_TIMEOUT)
+    bench.expect_measure(model, 0x730, "ABORTED")
+    expect_abort(bench, 0x731)
+    s.wait_play()
+    bench.notes.update(slips=[g.slips for g in model.gates],
+                       losses=[g.loss_bits for g in model.gates],
+                       events=[model.counters[10 + k] for k in range(16)])
+    return finish(bench, build_dir)
+
+
+@test
+def slip_user(build_dir):
+    """User pattern: a one-bit insertion and a three-bit deletion relock by alignment."""
+    user = user_pattern(1500, seed=33)
+    setup = checker.Setup(custom_target=CUSTOM_TARGET, user_len=len(user))
+    bench = Bench(rate=3.0, pw50=2.5, user=user, setup=setup)
+    s = bench.script
+    infos = [bench.gate("user", samples=9000, edits=[("insert", 1500, 1), ("delete", 4000, 3)]),
+             bench.gate("user", samples=6000, edits=[("burst", 2000, 300)])]
+    model = bench.measure_model("user", "epr4", 0, infos)
+    s.timeout(infos[-1].fall_cycle + 100000)
+    bench.start()
+    bench.push_measure("user", "epr4", 0, cookie=0x740)
+    s.play()
+    s.wait_line(infos[-1].fall_cycle + DRAIN_CYCLES)
+    bench.push_abort(0x741)
+    s.ring(2, RECORD_TIMEOUT)
+    bench.expect_measure(model, 0x740, "ABORTED")
+    expect_abort(bench, 0x741)
+    s.wait_play()
+    bench.notes.update(slips=[g.slips for g in model.gates],
+                       losses=[g.loss_bits for g in model.gates])
+    return finish(bench, build_dir)
+
+
+@test
+def erased_region(build_dir):
+    """Erased media inside a gate: lock is lost and regained, no bit is lost."""
+    bench = Bench(rate=3.0, pw50=2.5)
+    s = bench.script
+    info = bench.gate("prbs15", samples=9000, edits=[("erase", 3000, 300, 0)])
+    model = bench.measure_model("prbs15", "epr4", 0, [info])
+    stages = 15
+    slack = 300 + stages + 64
+    ranges = {
+        "CHECKED": (model.counter("CHECKED") - slack, model.counter("CHECKED") + slack),
+        "ERRORS": (1, 300),
+        "ENERGY": (0, model.counter("ENERGY") + slack * 65536),
+    }
+    for k in range(16):
+        ranges[f"EVENT_{k + 1}"] = (0, 300)
+    s.timeout(info.fall_cycle + 100000)
+    bench.start()
+    bench.push_measure("prbs15", "epr4", 0, cookie=0x750)
+    s.play()
+    s.wait_line(info.fall_cycle + DRAIN_CYCLES)
+    bench.push_abort(0x751)
+    s.ring(2, RECORD_TIMEOUT)
+    bench.expect_measure(model, 0x750, "ABORTED", ranges=ranges)
+    expect_abort(bench, 0x751)
+    s.wait_play()
+    bench.notes.update(bits=model.counter("BITS"), losses=model.gates[0].loss_bits,
+                       locks=model.gates[0].lock_bits)
+    return finish(bench, build_dir)
+
+
+def model_receive(bench, stimulus, info, target, phase=None):
+    """Floating-point equalizer and detector over one gate's data bits."""
+    track = bench.track
+    levels = np.asarray(checker.target_levels(target, bench.setup), dtype=np.float64)
+    receiver = reference.Reference(bench.config, stimulus.samples, levels)
+    span = slice(info.data_bit, info.data_end_bit)
+    return receiver.receive(track.bits()[span], bench.sample_times(info)[span], phase=phase), levels
+
+
+def gate_with_decisions(bench, info, decided):
+    """A gate's detected bits with the data area replaced by model decisions."""
+    detected = bench.detected(info).copy()
+    offset = info.data_bit - info.first_sample_bit + bench.delay(info.target)
+    detected[offset:offset + len(decided)] = decided[:len(detected) - offset]
+    return detected
+
+
+def noise_for_gate_snr(config, levels, delay, snr_target_db, bits=16000, iterations=14):
+    """ADC noise rms at which calibrate.fit_gate reports snr_target_db."""
+    base = replace(config, noise_rms=0.0, seed=config.seed + 50)
+    track = channel.Track(base)
+    info = track.gate("prbs15", samples=bits)
+    clean = channel.readback(base, track.bits(), track.bit_times(),
+                             track.total_cycles(64) * channel.LANES)
+    unit = channel.unit_noise(base, len(clean))
+    span = slice(info.data_bit, info.data_end_bit)
+    times = track.bit_times()[span] + calibrate.sampling_instant(levels) * base.bit_period
+
+    def measure(noise):
+        samples = channel.distort(base, clean, unit, noise_rms=noise)
+        return calibrate.fit_gate(samples, times, track.bits()[span],
+                                  levels, delay)[2]
+
+    low, high = 0.0, config.amplitude / 2.0
+    for _ in range(iterations):
+        middle = 0.5 * (low + high)
+        if measure(middle) > snr_target_db:
+            low = middle
+        else:
+            high = middle
+    return 0.5 * (low + high)
+
+
+@test
+def snr_sweep(build_dir):
+    """SNR from the record's ENERGY and MSE against the model's, 12 to 30 dB.
+
+    Noise is band-limited so that interpolation leaves it unchanged, taps are
+    fixed at the model's least-squares values for each gate, and the gain
+    loop is off, so the model's SNR is the one the instance should measure.
+    """
+    targets_db = (12.0, 18.0, 24.0, 30.0)
+    bench = Bench(rate=1.92, pw50=2.0, amplitude=80.0, noise_rms=0.3, seed=4)
+    bench.config.noise_band = 0.3
+    s = bench.script
+    levels = checker.target_levels("epr4", bench.setup)
+    noise = [noise_for_gate_snr(bench.config, levels, bench.delay("epr4"), snr)
+             for snr in targets_db]
+    infos = [bench.gate("prbs15", samples=16000, gap_cycles=1500, noise_rms=n) for n in noise]
+    stimulus, _ = channel.build_stimulus(bench.track)
+    delay = bench.delay("epr4")
+
+    fits = []
+    for info in infos:
+        span = slice(info.data_bit, info.data_end_bit)
+        fits.append(calibrate.fit_gate(stimulus.samples, bench.sample_times(info)[span],
+                                       bench.track.bits()[span], levels, delay))
+
+    def gate_setup(fe_gain, codes):
+        values = {"FE_GAIN": fe_gain, "FE_AGC": 0x00C80800}
+        values.update({f"EQ_TAP{i}": code & 0x3FF for i, code in enumerate(codes)})
+        return values
+
+    s.timeout(infos[-1].fall_cycle + 100000)
+    bench.start(extra=gate_setup(*fits[0][:2]))
+    s.play()
+    for k, (info, (fe_gain, codes, model_snr)) in enumerate(zip(infos, fits)):
+        clean = bench.measure_model("prbs15", "epr4", 0, [info])
+        bits = clean.counter("BITS")
+        ranges = {name: (0, (1 << 48) - 1) for name in checker.COUNTER_NAMES}
+        ranges.update(BITS=(bits, bits), GATES=(1, 1), SYNC_MISS=(0, 0),
+                      CHECKED=(bits - 2000, bits), ERRORS=(0, bits // 20), SLIPS=(0, 0),
+                      SLIP_NET=(0, 0))
+        if k > 0:
+            s.wait_line(infos[k - 1].fall_cycle + DRAIN_CYCLES)
+            s.setup(gate_setup(fe_gain, codes))
+            s.wr("CONTROL", 1)
+        bench.push_measure("prbs15", "epr4", 0, cookie=0x800 + k, adapt=False, commit=True)
+        s.wait_line(info.fall_cycle + DRAIN_CYCLES)
+        bench.push_abort(0x880 + k)
+        s.ring(2 * k + 2, RECORD_TIMEOUT)
+        number = bench.expect_measure(clean, 0x800 + k, "ABORTED", ranges=ranges)
+        expect_abort(bench, 0x880 + k)
+        s.snr(number, model_snr, 0.3)
+        bench.notes[f"snr_{targets_db[k]:.0f}"] = f"noise {noise[k]:.3f} model {model_snr:.3f} dB"
+    s.wait_play()
+    return finish(bench, build_dir)
+
+
+def noise_for_ber(config, levels, target_ber=1e-3, bits=100000):
+    """ADC noise rms at which the floating-point receiver gives target_ber."""
+    base = replace(config, noise_rms=0.0, seed=17)
+    track = channel.Track(base)
+    cycles = int(bits * base.bit_period / channel.LANES)
+    info = track.gate("prbs31", cycles=cycles)
+    total = track.total_cycles(64)
+    clean = channel.readback(base, track.bits(), track.bit_times(), total * channel.LANES)
+    unit = channel.unit_noise(base, len(clean))
+    span = slice(info.data_bit, info.data_end_bit)
+    times = track.bit_times()[span] + calibrate.sampling_instant(levels) * base.bit_period
+    written = track.bits()[span]
+
+    def ber(noise):
+        noisy = channel.distort(base, clean, unit, noise_rms=noise)
+        result = reference.Reference(base, noisy, levels).receive(written, times, phase=0.0)
+        return max(float(np.mean(result["errors"][64:-64])), 1e-7)
+
+    low, high = 1.0, 20.0
+    for _ in range(10):
+        middle = np.sqrt(low * high)
+        if ber(middle) < target_ber:
+            low = middle
+        else:
+            high = middle
+    return np.sqrt(low * high)
+
+
+def ber_case(build_dir, total_bits, ratio_percent=130):
+    """Measure of total_bits at the noise where the floating-point model gives 1e-3.
+
+    The model samples at bit centres, as the instance does, and the instance
+    starts from the model's least-squares taps for that noise with its gain
+    loop off, so the two differ only in what the target is about.
+    """
+    bench = Bench(rate=2.7, pw50=2.5, amplitude=90.0, seed=8)
+    s = bench.script
+    levels = np.asarray(checker.target_levels("epr4", bench.setup), dtype=np.float64)
+    noise = noise_for_ber(bench.config, levels)
+    bench.config.noise_rms = noise
+    per_gate = 16000
+    gates = int(np.ceil(total_bits / (per_gate - 500))) + 1
+    infos = [bench.gate("prbs31", samples=per_gate + 400) for _ in range(gates)]
+    stimulus, clean = channel.build_stimulus(bench.track)
+    unit = channel.unit_noise(bench.config, len(clean))
+
+    # Settle the noise on this very media, where the count is taken
+    def model_ber(level):
+        stimulus.samples = channel.distort(bench.config, clean, unit, noise_rms=level)
+        errors = checked = 0
+        for info in infos[:6]:
+            result, _ = model_receive(bench, stimulus, info, "epr4", phase=0.0)
+            errors += int(result["errors"][64:].sum())
+            checked += len(result["errors"]) - 64
+        return errors / checked
+
+    low, high = 0.8 * noise, 1.25 * noise
+    for _ in range(7):
+        noise = np.sqrt(low * high)
+        if model_ber(noise) < 1e-3:
+            low = noise
+        else:
+            high = noise
+    noise = np.sqrt(low * high)
+    stimulus.samples = channel.distort(bench.config, clean, unit, noise_rms=noise)
+    bench.stimulus_override = stimulus
+    span = slice(infos[0].data_bit, infos[0].data_end_bit)
+    fe_gain, codes, fit_snr = calibrate.fit_gate(
+        stimulus.samples, bench.sample_times(infos[0])[span], bench.track.bits()[span], levels,
+        bench.delay("epr4"))
+
+    model = checker.Measure(bench.setup, "prbs31", "epr4", total_bits)
+    raw_errors = 0
+    for info in infos:
+        if model.status is not None:
+            break
+        result, _ = model_receive(bench, stimulus, info, "epr4", phase=0.0)
+        raw_errors += int(result["errors"].sum())
+        model.gate(gate_with_decisions(bench, info, result["decided"]))
+    ranges = {name: (0, (1 << 48) - 1) for name in checker.COUNTER_NAMES}
+    ranges.update(CHECKED=(total_bits, total_bits), SYNC_MISS=(0, 0), SLIPS=(0, 0))
+
+    values = {"FE_GAIN": fe_gain, "FE_AGC": 0x00C80800}
+    values.update({f"EQ_TAP{i}": code & 0x3FF for i, code in enumerate(codes)})
+    s.timeout(infos[-1].fall_cycle + 100000)
+    s.axi_ready(60)
+    bench.start(extra=values)
+    bench.push_measure("prbs31", "epr4", total_bits, cookie=0x900)
+    s.play()
+    s.comment("slips and errors after every gate, for the log")
+    for info in infos:
+        s.wait_line(info.fall_cycle + 400)
+        s.live(checker.COUNTER["SLIPS"])
+        s.live(checker.COUNTER["ERRORS"])
+    s.ring(1, infos[-1].fall_cycle + RECORD_TIMEOUT)
+    number = bench.expect_measure(model, 0x900, "DONE", ranges=ranges)
+    s.ber(number, model.counter("ERRORS"), ratio_percent)
+    s.comment("SNR printed for the log; the bound here is the BER")
+    s.snr(number, fit_snr, 99.0)
+    s.wait_play()
+    for index in range(checker.COUNTERS):
+        s.livecnt(number, index)
+    bench.notes.update(noise=f"{noise:.3f}", model_errors=model.counter("ERRORS"),
+                       model_checked=model.counter("CHECKED"), model_status=model.status,
+                       raw_errors=raw_errors, fit_snr=f"{fit_snr:.2f}")
+    return finish(bench, build_dir)
+
+
+@test
+def ber_short(build_dir):
+    """BER against the floating-point model at its 1e-3 point, over 10^5 bits."""
+    return ber_case(build_dir, 100000)
+
+
+@test
+def ber_long(build_dir):
+    """BER within 1.3 times the floating-point model's over 10^6 bits at 1e-3."""
+    return ber_case(build_dir, 1000000)
+
+
+@test
+def sync_window(build_dir):
+    """The mark is searched only from sync_start for sync_length bit indices.
+
+    Marks sit one bit inside and two bits outside the window edges, because
+    zero-phase start may add or drop one T-sample of the preamble.
+    """
+    delay = 3
+    setup = checker.Setup(custom_target=CUSTOM_TARGET, sync_start=240, sync_length=32)
+    bench = Bench(rate=3.0, pw50=2.5, setup=setup)
+    s = bench.script
+    marks = (256, 320, 200, 241, 270, 238, 273)
+    infos = [bench.gate("prbs9", samples=4300, preamble=mark - delay, gap_cycles=600)
+             for mark in marks]
+    model = bench.measure_model("prbs9", "epr4", 0, infos)
+    s.timeout(infos[-1].fall_cycle + 100000)
+    bench.start()
+    bench.push_measure("prbs9", "epr4", 0, cookie=0xE0)
+    s.play()
+    s.wait_line(infos[-1].fall_cycle + DRAIN_CYCLES)
+    bench.push_abort(0xE1)
+    s.ring(2, RECORD_TIMEOUT)
+    bench.expect_measure(model, 0xE0, "ABORTED")
+    expect_abort(bench, 0xE1)
+    s.wait_play()
+    bench.notes.update(sync=[g.sync_index for g in model.gates])
+    return finish(bench, build_dir)
+
+
+@test
+def short_gates(build_dir):
+    """Gates that end inside the search window, just after the mark, and a whole one."""
+    setup = checker.Setup(custom_target=CUSTOM_TARGET, sync_fail=8, lock_fail=8)
+    bench = Bench(rate=3.0, pw50=2.5, setup=setup)
+    s = bench.script
+    delay = bench.delay("epr4")
+    infos = [bench.gate("prbs11", samples=1500, sync=False, gap_cycles=600),
+             bench.gate("prbs11", samples=256 + 32 + delay + 60, gap_cycles=600),
+             bench.gate("prbs11", samples=256 + 32 + delay + 500, gap_cycles=600),
+             bench.gate("prbs11", samples=4400, gap_cycles=600)]
+    model = bench.measure_model("prbs11", "epr4", 0, infos)
+    s.timeout(infos[-1].fall_cycle + 100000)
+    bench.start()
+    bench.push_measure("prbs11", "epr4", 0, cookie=0xF0)
+    s.play()
+    s.wait_line(infos[-1].fall_cycle + DRAIN_CYCLES)
+    bench.push_abort(0xF1)
+    s.ring(2, RECORD_TIMEOUT)
+    bench.expect_measure(model, 0xF0, "ABORTED")
+    expect_abort(bench, 0xF1)
+    s.wait_play()
+    bench.notes.update(sync=[g.sync_index for g in model.gates],
+                       data=[g.data_bits for g in model.gates])
+    return finish(bench, build_dir)
+
+
+@test
+def lock_fail_user(build_dir):
+    """User pattern: a lasting loss in an unbounded gate ends with LOCK_FAIL by bits."""
+    user = user_pattern(2000, seed=41)
+    setup = checker.Setup(custom_target=CUSTOM_TARGET, user_len=len(user), lock_fail=0,
+                          lock_fail_bits=2500)
+    bench = Bench(rate=2.4, pw50=2.2, user=user, setup=setup)
+    s = bench.script
+    info = bench.gate("user", samples=12000,
+                      edits=[("insert", 1800, 1), ("burst", 4000, 7000)])
+    model = bench.measure_model("user", "epr4", 0, [info])
+    s.timeout(info.fall_cycle + 100000)
+    bench.start()
+    bench.push_measure("user", "epr4", 0, cookie=0xF8)
+    s.play()
+    s.ring(1, info.fall_cycle + RECORD_TIMEOUT)
+    bench.expect_measure(model, 0xF8, "LOCK_FAIL")
+    s.wait_play()
+    bench.notes.update(status=model.status, end=model.gates[0].end,
+                       slips=model.gates[0].slips, losses=model.gates[0].loss_bits)
+    return finish(bench, build_dir)
