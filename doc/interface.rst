@@ -24,11 +24,13 @@ The block diagram below shows the units and the streams between them.
 ::
 
   i_sample ──► frontend ──► timing ──► repack ──► equalizer ──► detector ──► sync ──► checker ──► stats
-                              ▲                    │   ▲                                  │          │
-                              └───── y blocks ─────┘   └────── reference bits ────────────┘          │
-  AXI4-Lite ──► csr ──► cmd_queue ──► cmd_ctrl (dispatch, gate context, records)                     │
-                                          │                                                           │
-  AXI4 write ◄── dma ◄─── records ────────┘◄──────────────── counters ────────────────────────────────┘
+                             ▲  ▲                  │  │  ▲                               │          │
+                             │  └──── y blocks ────┘  │  └────── reference bits ─────────┘          │
+                             └── quarter ── averager ◄┘ aligned x, y, offset stream                 │
+                                   capture (eight probes), stream, histogram                        │
+  AXI4-Lite ──► csr ──► cmd_queue ──► cmd_ctrl (four engines, gate context, records) ◄─ counters ───┘
+                                          │
+  AXI4 write ◄── dma ◄── records, averager, capture, stream and histogram data
 
 Ports
 =====
@@ -159,9 +161,8 @@ Offset   Name             Access Reset           Description
 0x18C    CHK_LOCK_BITS    RW     100000          Data bits without lock before LOCK_FAIL
 0x190    EVENT_GAP        RW     4               Bits 4:0 correct bits that end an event
 0x194    USER_LEN         RW     4096            Bits 12:0 user pattern length in bits
-0x1A0    HIST_MAP         RW     0x00000002      Histogram shift and offset
-0x1A8    CAP_LEVEL        RW     0               Capture level trigger
-0x1AC    CAP_POSITION     RW     0               Capture position trigger
+0x198    DEFAULTS         RW     0x00000013      Pattern, target and adaptation of gates
+                                                 without a measure or average
 0x200    DMA windows      RW     0               Five windows of 16 bytes each
 0x250    RING_WR          RO     0               Records written
 0x254    RING_RD          RW     0               Records consumed by the host
@@ -217,56 +218,54 @@ A write to a setup register while SETUP_COMMIT is set is refused with SLVERR
 and changes nothing, so a setup can never be taken half old and half new.
 Signed fields are two's complement. The fields are listed below.
 
-============= ======= ============== =====================================================
-Register      Bits    Field          Meaning
-============= ======= ============== =====================================================
-FE_DC         0       dc_enable      DC offset loop runs
-FE_DC         12:8    dc_shift       Loop gain is 2^-dc_shift
-FE_GAIN       11:0    fe_gain        Gain at gate start, 256 is 1.0 (8-bit input to 10-bit
-                                     output scale, so 1.0 multiplies the input by 4)
-FE_AGC        0       agc_enable     Gain loop runs on the preamble
-FE_AGC        12:8    agc_shift      Gain loop step is 2^-agc_shift
-FE_AGC        25:16   agc_target     Mean absolute front-end output on the preamble
-FE_AGC_LEN    15:0    agc_cycles     Cycles from gate start during which the gain loop runs
-FE_ASYM       9:0     asym           Signed coefficient a of x + a*x^2, 512 is 1.0 at full scale
-TR_STEP       31:0    nco_step       T in input sample periods, unsigned, 28 fraction bits
-TR_GAIN       4:0     kp_acq         Proportional gain 2^-kp_acq during acquisition
-TR_GAIN       12:8    ki_acq         Integral gain 2^-ki_acq during acquisition
-TR_GAIN       20:16   kp_trk         Proportional gain during tracking
-TR_GAIN       28:24   ki_trk         Integral gain during tracking
-TR_ACQ        15:0    acq_len        T-samples from gate start with acquisition gains
-TR_ACQ        16      zps_enable     Zero-phase start runs at gate start
-TR_ZPS        11:0    zps_start      First window starts this many T after gate start
-TR_ZPS        19:12   zps_len        Window length in T, a multiple of 4
-TR_ZPS        31:20   zps_spacing    Second window starts this many T after the first
-TR_OFFSET     15:0    phase_offset   Signed offset stream phase, 65,536 is one T
-TR_OFFSET     17:16   offset_quarter Offset stream at offset_quarter * T/4 when no average
-                                     command sets it
-EQ_TAPi       9:0     eq_taps[i]     Signed tap, 256 is 1.0. Reset 256 for tap 4, else 0
-EQ_CTRL       3:0     main_tap       Tap held fixed by LMS, 0 to 9
-EQ_CTRL       12:8    mu_shift       LMS step is 2^-mu_shift of one tap unit
-EQ_CTRL       16      eq_freeze      Taps do not adapt
-TARGET_GAIN   9:0     target_gain    Unsigned gain g of the PR4 and EPR4 targets
-TARGET_TAPi   9:0     custom_target  Signed custom target taps
-SYNC_MARK     31:0    sync_mark      Mark, bit 31 is the first bit on the media
-SYNC_CTRL     4:0     sync_tolerance Most mismatching bits accepted
-SYNC_WINDOW   15:0    sync_start     First bit index at which the mark may begin
-SYNC_WINDOW   31:16   sync_length    Number of bit indices searched
-CHK_VERIFY    15:0    verify_len     Consecutive correct predictions that declare lock
-CHK_SLIP      15:0    slip_window    Checked bits per loss-of-lock window
-CHK_SLIP      31:16   slip_threshold Errors a window may hold without loss of lock
-CHK_LIMITS    7:0     sync_fail      Consecutive gates without a mark that end a command
-CHK_LIMITS    15:8    lock_fail      Consecutive gates without lock that end a command
-CHK_LIMITS    23:16   no_progress    Consecutive useless gates that end an average
-CHK_LOCK_BITS 31:0    lock_fail_bits Data bits without lock that end a command
-EVENT_GAP     4:0     event_gap      Correct checked bits that close an error event
-USER_LEN      12:0    user_len       User pattern length, 1 to 4,096 bits
-HIST_MAP      3:0     hist_shift     Histogram bin is (sample >> hist_shift) + hist_offset
-HIST_MAP      25:16   hist_offset    Signed bin offset
-CAP_LEVEL     15:0    cap_level      Signed trigger level
-CAP_LEVEL     16      cap_falling    Trigger on a falling crossing
-CAP_POSITION  31:0    cap_position   Pattern position trigger
-============= ======= ============== =====================================================
+============= ======= ================ =====================================================
+Register      Bits    Field            Meaning
+============= ======= ================ =====================================================
+FE_DC         0       dc_enable        DC offset loop runs
+FE_DC         12:8    dc_shift         Loop gain is 2^-dc_shift
+FE_GAIN       11:0    fe_gain          Gain at gate start, 256 is 1.0 (8-bit input to 10-bit
+                                       output scale, so 1.0 multiplies the input by 4)
+FE_AGC        0       agc_enable       Gain loop runs on the preamble
+FE_AGC        12:8    agc_shift        Gain loop step is 2^-agc_shift
+FE_AGC        25:16   agc_target       Mean absolute front-end output on the preamble
+FE_AGC_LEN    15:0    agc_cycles       Cycles from gate start during which the gain loop runs
+FE_ASYM       9:0     asym             Signed coefficient a of x + a*x^2, 512 is 1.0 at full scale
+TR_STEP       31:0    nco_step         T in input sample periods, unsigned, 28 fraction bits
+TR_GAIN       4:0     kp_acq           Proportional gain 2^-kp_acq during acquisition
+TR_GAIN       12:8    ki_acq           Integral gain 2^-ki_acq during acquisition
+TR_GAIN       20:16   kp_trk           Proportional gain during tracking
+TR_GAIN       28:24   ki_trk           Integral gain during tracking
+TR_ACQ        15:0    acq_len          T-samples from gate start with acquisition gains
+TR_ACQ        16      zps_enable       Zero-phase start runs at gate start
+TR_ZPS        11:0    zps_start        First window starts this many T after gate start
+TR_ZPS        19:12   zps_len          Window length in T, a multiple of 4
+TR_ZPS        31:20   zps_spacing      Second window starts this many T after the first
+TR_OFFSET     15:0    phase_offset     Signed offset stream phase, 65,536 is one T
+TR_OFFSET     17:16   offset_quarter   Offset stream at offset_quarter * T/4 when no average
+                                       command sets it
+EQ_TAPi       9:0     eq_taps[i]       Signed tap, 256 is 1.0. Reset 256 for tap 4, else 0
+EQ_CTRL       3:0     main_tap         Tap held fixed by LMS, 0 to 9
+EQ_CTRL       12:8    mu_shift         LMS step is 2^-mu_shift of one tap unit
+EQ_CTRL       16      eq_freeze        Taps do not adapt
+TARGET_GAIN   9:0     target_gain      Unsigned gain g of the PR4 and EPR4 targets
+TARGET_TAPi   9:0     custom_target    Signed custom target taps
+SYNC_MARK     31:0    sync_mark        Mark, bit 31 is the first bit on the media
+SYNC_CTRL     4:0     sync_tolerance   Most mismatching bits accepted
+SYNC_WINDOW   15:0    sync_start       First bit index at which the mark may begin
+SYNC_WINDOW   31:16   sync_length      Number of bit indices searched
+CHK_VERIFY    15:0    verify_len       Consecutive correct predictions that declare lock
+CHK_SLIP      15:0    slip_window      Checked bits per loss-of-lock window
+CHK_SLIP      31:16   slip_threshold   Errors a window may hold without loss of lock
+CHK_LIMITS    7:0     sync_fail        Consecutive gates without a mark that end a command
+CHK_LIMITS    15:8    lock_fail        Consecutive gates without lock that end a command
+CHK_LIMITS    23:16   no_progress      Consecutive useless gates that end an average
+CHK_LOCK_BITS 31:0    lock_fail_bits   Data bits without lock that end a command
+EVENT_GAP     4:0     event_gap        Correct checked bits that close an error event
+USER_LEN      12:0    user_len         User pattern length, 1 to 4,096 bits
+DEFAULTS      2:0     default_pattern  Pattern of gates that no measure or average owns
+DEFAULTS      5:4     default_target   Target of those gates
+DEFAULTS      8       default_eq_adapt LMS adapts in those gates
+============= ======= ================ =====================================================
 
 DMA Windows and Record Ring
 ---------------------------
@@ -396,7 +395,9 @@ Bits    Field           Meaning
 31:16   cookie          Copied into the record
 ======= =============== =======================================================
 
-The measure and average commands share word 1, listed below.
+The measure and average commands share word 1, listed below. The pattern,
+target and eq_adapt fields of these two commands also set the sample path of
+the gates they own.
 
 ======= =============== =======================================================
 Bits    Field           Meaning
@@ -417,23 +418,27 @@ Command     Word   Bits      Field
 =========== ====== ========= ==================================================
 measure     2      31:0      bits, low word (checked bits to measure)
 measure     3      15:0      bits, high word. Zero bits runs until abort
-average     2      15:0      periods per phase
+average     2      15:0      periods per phase, 1 to 65,535
 average     2      18:16     phases, 1, 2 or 4
-average     4      31:0      region offset in the averager window
-average     5      31:0      region length
+average     4, 5   31:0      region offset and length in the averager window
 scope       1      2:0       probe (0 ADC, 1 front end, 2 interpolated,
                              3 equalized, 4 error, 5 bits, 6 timing, 7 offset)
 scope       1      6:4       trigger (0 gate rise, 1 gate fall, 2 sync,
                              3 error event, 4 position, 5 level)
+scope       1      8         level direction, 0 rising, 1 falling
 scope       2      15:0      pre, samples before the trigger
-scope       3      15:0      post, samples after the trigger
+scope       3      15:0      post, samples from the trigger on
 scope       4, 5   31:0      region offset and length in the capture window
-stream      1      0         1 bits and error flags, 0 bits only
+scope       6      15:0      level, signed, in the probe's sample format
+scope       7      31:0      pattern position of the position trigger
+stream      1      0         source, 1 bits and error flags, 0 bits only
 stream      2      15:0      gates, zero runs until abort
 stream      4, 5   31:0      region offset and length in the stream window
 histo       1      2:0       source (0 ADC, 1 front end, 2 interpolated,
                              3 equalized, 4 error)
-histo       2      15:0      gates
+histo       1      11:8      shift, 0 to 15
+histo       1      25:16     offset, signed
+histo       2      15:0      gates, 1 to 65,535
 histo       4, 5   31:0      region offset and length in the histogram window
 abort       (none)
 =========== ====== ========= ==================================================
@@ -446,22 +451,39 @@ SLVERR, the descriptor is dropped and QUEUE_OVERFLOW is set. Whether the queue
 is full is judged in the cycle of the push, before a pop in the same cycle, so
 a push that meets a pop from a full queue is refused.
 
-A descriptor with opcode abort never enters the queue and is never refused.
-It ends every armed or active command with status ABORTED, then retires every
-queued descriptor in queue order with status FLUSHED, then writes its own
-record with status DONE. Records are written in that order. Descriptors pushed
-after the abort are not flushed and run as usual.
+The dispatcher serves four engines, each running one command at a time. The
+engines and their commands are listed below.
 
-The dispatcher serves four engines: primary (measure and average), capture
-(scope), stream and histogram. It pops the head of the queue only when the
-head's engine is free, so commands start in queue order and one command of
-each engine can run at once. A popped descriptor is validated first. One
-that fails is retired with DESC_ERROR at once. One that passes is armed and
-starts at the next rising edge of i_read_gate, or at the first one after an
-index pulse if wait_index is set. A gate that is open when a command is armed
-does not belong to it. While a record is being assembled or waits for ring
-space, no measure or average is popped, so such a command stays queued and an
-abort in that time flushes it.
+========== ================ ======================================
+Engine     Commands         Unit
+========== ================ ======================================
+Primary    measure, average statistics, averager
+Capture    scope            capture
+Stream     stream           stream
+Histogram  histo            histogram
+========== ================ ======================================
+
+The dispatcher pops the head of the queue only when the engine it needs is
+free, so commands start in queue order, and a head whose engine is busy holds
+every command behind it. Commands of different engines run at once, in the
+same gates. A popped descriptor is validated first. One that fails is retired
+with DESC_ERROR at once. One that passes is armed. A measure, average, stream
+or histo starts at the next rising edge of i_read_gate, or at the first one
+after an index pulse if wait_index is set, and owns that gate and the gates
+after it until it ends. A gate that is open when a command is armed does not
+belong to it. A scope starts when it is armed, or at the first index pulse if
+wait_index is set. While a record is being assembled or waits for ring space,
+no command is popped, so such a command stays queued and an abort in that time
+flushes it.
+
+A descriptor with opcode abort never enters the queue and is never refused.
+It ends every armed or active command of every engine with status ABORTED,
+then retires every queued descriptor in queue order with status FLUSHED, then
+writes its own record with status DONE. An aborted command issues no new
+burst, and its record waits for the write responses of the bursts it had
+issued. The ABORTED records are written in engine order (primary, capture,
+stream, histogram), then the FLUSHED records, then the abort's own.
+Descriptors pushed after the abort are not flushed and run as usual.
 
 The validation rules are listed below. The first failing rule gives the cause
 in record word 1.
@@ -471,19 +493,25 @@ Cause Rule
 ===== ====================================================================
 1     opcode is 1 to 5
 2     channel equals CHANNEL_ID
-3     pattern is 0 to 6, and for the user pattern USER_LEN is 1 to 4,096
-4     target is 0 to 2
-5     average: the pattern period is 127 to 2,047 bits
-6     average periods and phases, scope pre + post <= 32,768, stream and
-      histo gates are in range (average periods >= 1, phases 1, 2 or 4,
-      histo gates >= 1)
-7     the region lies inside the client's window and its offset is a
-      multiple of 256
+3     measure and average: pattern is 0 to 6, and for the user pattern
+      USER_LEN is 1 to 4,096
+4     measure and average: target is 0 to 2
+5     average: the pattern period is 127 to 2,047 bits (PRBS7, PRBS9,
+      PRBS11, or the user pattern with USER_LEN 127 to 2,047)
+6     average periods >= 1 and phases 1, 2 or 4; scope pre and post are
+      multiples of 8, post >= 8 and pre + post <= 32,768, probe 0 to 7 and
+      trigger 0 to 5; histo source 0 to 4 and gates >= 1
+7     the region lies inside the client's window, its offset is a multiple
+      of 256, and it holds the command's output: average the size of
+      section 7.4, scope 2 * (pre + post) bytes, histo 1,024 bytes, stream
+      two beats
+8     commit_setup is set on a scope, stream or histo
 ===== ====================================================================
 
-In this build only the measure command runs. Average, scope, stream and
-histo descriptors are validated and then retired with status UNSUPPORTED
-without touching memory.
+In gates that no measure or average owns, the sample path takes its pattern,
+target and eq_adapt from the DEFAULTS fields of the committed setup, so a
+scope, stream or histo alone still has detected bits, a checker and error
+flags. Nothing is counted in such gates.
 
 Measure
 -------
@@ -498,37 +526,254 @@ bits. The bit that brings CHECKED to bits is the last bit counted by any
 counter, and later bits of that gate are not counted. A measure with bits zero
 runs until an abort. A measure also ends with SYNC_FAIL after sync_fail
 consecutive gates without a mark, and with LOCK_FAIL after lock_fail
-consecutive gates in which the checker never locked, or when lock_fail_bits
-data bits have been received without lock since the last lock or since the
-measure started. A limit of zero disables that ending.
+consecutive gates with a mark in which the checker never locked, or when
+lock_fail_bits data bits have been received without lock since the last lock
+or since the measure started. A gate without a mark is a sync miss only: it
+neither counts toward the run of gates without lock nor ends that run. A
+limit of zero disables that ending.
+
+Average
+-------
+
+An average owns its gates as a measure does, and runs the sync unit and the
+checker in them, but counts nothing. It adds the offset stream into one
+accumulator per position of the pattern period P and per phase, then
+correlates the averages with the pattern and writes the averages, the
+transition response and the results.
+
+The positions and passes follow the rules below.
+
+- Data bit k of a gate has position p(k), counted from 0 at the first data
+  bit after the mark. Its sample is the offset-stream sample of the same bit
+  index k, which the equalizer's alignment line delivers together with the
+  checker output of bit k. The accumulator of a sample is A_j(p(k) mod P).
+- Pass j (j = 0 to phases - 1) takes its samples at the offset quarter
+  q = j * 4 / phases, so the offset stream is at the T-instant plus q * T/4
+  plus phase_offset. The averager sets the quarter when the command starts
+  and when a pass ends.
+- Every offset-stream block carries the quarter of its lane 0. Pass j begins
+  at the first data bit with p mod P = 0 that arrives in a block whose
+  quarter is q, or in a later block. Its samples then go to consecutive
+  positions, and the pass ends after exactly periods * P samples.
+- When a gate ends in mid-pass, the pass resumes in a later gate at the first
+  data bit whose position mod P is the next one due and whose block carries
+  quarter q. Every position of a phase therefore gets exactly periods
+  samples.
+- A gate without a mark, or one whose data bits add nothing, is a gate
+  without progress. The average ends with SYNC_FAIL after sync_fail
+  consecutive gates without a mark, and with NO_PROGRESS after no_progress
+  consecutive gates without progress. A limit of zero disables that ending.
+
+After the last pass the averager computes, for each phase j and lag l from
+-32 to +32,
+
+  C_j(l) = sum over p = 0 to P - 1 of A_j(p) * a((p - l) mod P)
+
+with a(i) = +1 where the pattern bit d(i) is 1 and -1 where it is 0, and the
+transition response h_j(l) = C_j(-32) + C_j(-31) + ... + C_j(l). Sums are
+held in 48 bits and written saturated to signed 32 bits. The responses are
+interleaved by phase into the sequence h[n] = h_j(l), n = (l + 32) * phases
++ j, whose sample n lies at t[n] = (l + j / phases) T.
+
+The peak is the largest h[n], the first one where several are equal, at
+index m. If m is the first or last index the results are zero and FLAGS bit
+3 is set. Otherwise a parabola through h[m-1], h[m] and h[m+1] gives the
+peak value H and its time tp. Each half-peak crossing lies between the
+indices n and n + 1 nearest to m where h crosses H/2, and is found on the
+cubic through h[n-1], h[n], h[n+1] and h[n+2] (Lagrange form over those
+four sample times) by bisection to 1/65,536 of the sample spacing. PW50 is
+the time from the left to the right crossing. Where a crossing needs a point
+beyond the ends of h, the end sample is repeated. The results are written
+with the precision given in the Records section and match the model's
+floating-point calculation on the same h to within 2^-12 T in time and 2^-16
+of H in value.
+
+The averager writes two arrays into its region, each starting on a 16-byte
+boundary. The averages come first, word j * P + p holding A_j(p) as a signed
+32-bit sum. The transition response follows at byte offset R = 16 *
+ceil(phases * P / 4), word n of it holding h[n]. The output size is R + 16 *
+ceil(65 * phases / 4) bytes, and the region must hold it (rule 7). An abort
+at any point, the calculation included, ends the average with ABORTED and
+writes nothing more.
+
+Scope
+-----
+
+A scope records one probe into a ring of 36,864 samples from the cycle it
+starts. Each valid probe cycle writes eight 16-bit samples, lane 0 first. The
+first trigger after the start sets the trigger cycle T0. The ring then
+writes post / 8 cycles from T0 on, T0 included, and freezes. It drains the
+cycles from T0 - pre / 8 through the capture client into the region, or from
+the oldest cycle written if fewer than pre / 8 were written before T0. The
+ring is not written while it drains. Triggers after the first are ignored and
+counted in the record. The probes are listed below.
+
+===== ============= ====================== =================================================
+Probe Name          Valid cycles           Sample of lane i
+===== ============= ====================== =================================================
+0     ADC           i_sample_valid         i_sample lane i, sign-extended
+1     front end     front-end output valid front-end lane i, sign-extended
+2     interpolated  repacked main blocks   T-sample i of the block, zero for i >= count
+3     equalized     aligned blocks         y of lane i (aligned with the checker output)
+4     error         equalizer error blocks e of lane i
+5     bits          checker output blocks  bit 0 detected bit, 1 reference bit, 2 error,
+                                           3 checked, 4 data, 5 locked, 6 i < count
+6     timing        every cycle of a gate  0 phase error, 1 and 2 integrator bits 15:0
+                                           and 31:16, 3 to 5 NCO phase bits 15:0, 31:16
+                                           and 33:32 sign-extended, 6 bit 0 acquiring
+7     offset        aligned blocks         offset-stream sample i, zero for i >= count
+===== ============= ====================== =================================================
+
+The triggers are listed below. A trigger is taken only once the ring holds
+at least one cycle.
+
+======= ============= ==================================================
+Trigger Name          Event
+======= ============= ==================================================
+0       gate rise     The first probe cycle of a gate
+1       gate fall     The probe cycle holding the last sample of a gate
+2       sync          The checker block holding the first data bit
+3       error event   The checker block holding the first error of an
+                      error event (Statistics section)
+4       position      The checker block holding a checked bit whose
+                      position equals word 7
+5       level         The probe cycle holding the first sample s with
+                      s_prev < level <= s (rising) or s_prev > level >= s
+                      (falling), s_prev the sample before s on the probe
+======= ============= ==================================================
+
+T0 is the probe cycle that holds the event. For an event of the checker
+output on the equalized, bits and offset probes this is the block of the
+event itself. On the interpolated and error probes it is the block of the
+same bit index, because the path between them and the checker has a fixed
+latency in blocks. On the ADC, front-end and timing probes the trigger is
+moved back by the fixed latency in cycles between the probe's tap and the
+checker output, so T0 lies within 4 probe cycles of the cycle whose samples
+produced the event. The record gives the lane of the event within T0.
+
+Samples are written in time order, sample i at byte 2i of the region, eight
+to a beat. The record gives the number of samples before T0 and from T0 on.
+An abort during fill or drain ends the scope with ABORTED after the bursts
+already issued have completed, and the next scope starts with an empty ring.
+
+Stream
+------
+
+A stream writes the checker output of its gates into its region, in the
+order of bit indices, as 16-byte beats. Bit 0 of a beat is its earliest bit.
+The formats are listed below.
+
+========== ============================================================
+Source     Beat
+========== ============================================================
+bits       Bits 127:0 are 128 detected bits
+bits and   Bits 63:0 are 64 detected bits, and bits 127:64 their error
+errors     flags (bit 64 + i the flag of bit i)
+========== ============================================================
+
+A gate's data covers every detected bit of the gate from bit index 0. A
+partial last beat is filled with zeros. One trailer beat follows each gate's
+data, with the words below.
+
+===== =============================================================
+Word  Content
+===== =============================================================
+0     Bits of the gate written before the trailer
+1     Bit 0 abort, bit 1 overrun, bit 2 truncated: the gate was cut
+      short
+2     Number of the gate within the command, from 0
+3     Zero
+===== =============================================================
+
+A stream covers gates consecutive gates (zero runs until abort) and runs on
+across gate boundaries. It ends with DONE after the trailer of its last gate.
+When the region has room for one beat only, the stream writes the trailer of
+the current gate there and ends with TRUNCATED. When the stream buffer cannot
+take a beat, the stream stops at that beat, writes what is buffered and a
+trailer with the overrun flag, and ends with OVERRUN. Bits after the lost
+beat are not written. On abort it writes the trailer of the current gate with
+the abort flag. The DMA serves the stream before every other client.
+
+Histogram
+---------
+
+A histo command counts the samples of its source in 256 bins over gates
+consecutive gates. Sample s, a signed integer in its source's own format,
+goes to bin min(max((s >>> shift) + offset, 0), 255). Bins are 32-bit
+counters that saturate. The sources are listed below.
+
+======= ============== ================================================
+Source  Name           Samples of an owned gate
+======= ============== ================================================
+0       ADC            Every lane of every valid input cycle while
+                       i_read_gate is high, 8 bits
+1       front end      Every lane of the front-end output of the gate,
+                       10 bits
+2       interpolated   The T-samples of the gate, 10 bits
+3       equalized      y of every T-sample of the gate, 10 bits
+4       error          e of every T-sample of the gate, 12 bits
+======= ============== ================================================
+
+After its last gate the unit writes the 256 bins, bin b at byte 4b, as 1,024
+bytes into the region and ends with DONE. The bins are clear again before the
+next histo can start.
 
 Records
 -------
 
 Every descriptor produces exactly one record of 256 bytes, 64 little-endian
 32-bit words, written to the record ring as one 16-beat burst. Word w sits at
-byte 4w of the record. The layout is listed below. A 48-bit value takes two
-words, bits 31:0 first and bits 47:32 in bits 15:0 of the second.
+byte 4w of the record. A record is written only after every data burst of its
+command has its write response. Records are written in the order in which
+commands end. The layout is listed below. A 48-bit value takes two words,
+bits 31:0 first and bits 47:32 in bits 15:0 of the second.
 
 ======== ============ ==================================================
 Words    Name         Content
 ======== ============ ==================================================
 0        HEAD         Bits 7:0 opcode, 15:8 status, 31:16 cookie
 1        FLAGS        Bit 0 a counter saturated, bit 1 bus error,
-                      bit 2 slip unresolved, bits 11:8 descriptor error
-                      cause
+                      bit 2 slip unresolved, bit 3 no peak,
+                      bits 11:8 descriptor error cause
 2        SEQUENCE     Record number (RING_WR value it is written at)
 3        SATURATED    Bit i set if counter i saturated
 4..55    COUNTERS     Counters 0 to 25 in the order of section 5.4,
                       two words each
 56, 57   ADDRESS      First address written, bits 39:0
 58       LENGTH       Bytes written to the client window
-59..63   RESULT       Command-specific result, zero for measure
+59..63   RESULT       Command-specific result, listed below
 ======== ============ ==================================================
 
-The status codes are listed below. A command's record carries the counters
-as they stand when it ends. Records of commands other than measure carry
-zero counters.
+FLAGS bit 2 is set when a relock of the measure had a slip beyond +/-8 bits.
+A command's record carries the counters as they stand when it ends. Records
+of commands other than measure carry zero counters. The result words are
+listed below.
+
+=========== ======= ===========================================================
+Command     Word    Result
+=========== ======= ===========================================================
+measure     59..63  Zero
+average     59      Peak value H, signed, in the units of h
+average     60      Peak time tp in T, signed, 16 fraction bits
+average     61      PW50/T, unsigned, 16 fraction bits
+average     62      Samples added per position and phase (periods)
+average     63      Gates owned
+scope       59      Samples written before T0
+scope       60      Samples written from T0 on
+scope       61      Triggers ignored
+scope       62      Lane of the event within T0
+scope       63      Zero
+stream      59, 60  Bits written, 48 bits
+stream      61      Gates streamed, the cut one included
+stream      62      Beats written, trailers included
+stream      63      Zero
+histo       59, 60  Samples counted, 48 bits
+histo       61      Gates counted
+histo       62, 63  Zero
+abort       59..63  Zero
+=========== ======= ===========================================================
+
+The status codes are listed below.
 
 ====== ============== ======================================================
 Code   Status         Meaning
@@ -543,30 +788,11 @@ Code   Status         Meaning
 7      TRUNCATED      Stream reached the end of its region
 8      BUS_ERROR      Completed, and a write response was an error
 9      OVERRUN        Stream buffer overflowed, data after the loss dropped
-10     UNSUPPORTED    The command's unit is not in this build
 ====== ============== ======================================================
-
-Commands Not in This Build
-==========================
-
-The rules below bind the units that run average, scope, stream and histo.
-Until those units are in the build, such commands end with UNSUPPORTED.
-
-A stream command covers `gates` consecutive gates (zero runs until abort) and
-keeps running across gate boundaries, so no gate is lost when gates are 64
-cycles apart. Each gate's data is preceded in memory by one 16-byte beat that
-holds the gate's length in bits. When the stream buffer cannot take a beat,
-the stream stops at that beat, writes what is buffered, and ends with
-OVERRUN, its record giving the number of valid bits. When the region is full
-the stream stops and ends with TRUNCATED.
-
-The capture ring holds 36,864 samples in nine single-port 256 x 256 macros.
-The 4,096 samples beyond the limit of pre + post <= 32,768 cover the latency
-between a probe and a trigger decided downstream of it, so the requested
-pre-trigger samples are still in the ring when a late trigger is placed.
 
 Every data command writes only inside the region of its descriptor. Its record
 gives the first address and the number of bytes written (words 56 to 58).
+
 
 Sample Path
 ===========
@@ -580,7 +806,7 @@ and bit 0 as -1. Written bit j occupies the bit cell from jT to (j + 1)T, and
 a transition between bits j - 1 and j lies at jT. The bit index counts
 detected bits from zero at the first equalizer output of the gate. Detected
 bit k is decided from equalizer output y(k), whose main tap weights T-sample
-k - main_tap (section 9.3).
+k - main_tap (section 8.3).
 
 The timing loop places the T-instants where the gate's target expects its
 samples. With the transition response of the target h(j) = g0 + ... + gj and
@@ -793,6 +1019,44 @@ The equalizer's alignment line delays x, y and the offset stream by
 DET_LATENCY + CHK_LATENCY cycles, so it meets the checker output of the same
 block.
 
+Engines
+-------
+
+The dispatcher drives each engine unit with an eng_cmd_t and takes back an
+eng_rsp_t, both in wgx_pkg. arm is a one-cycle pulse when a validated command
+is armed, and desc and tag hold from then until the unit reports done. abort
+is a one-cycle pulse. done is a one-cycle pulse after the unit has closed its
+DMA region and every burst of the command has its write response, with
+status and the five result words of the record valid in that cycle. busy is
+high from arm to done.
+
+The gate context carries, for the capture, stream and histogram engines, an
+own bit and the tag of the command that owns the gate. A unit takes a gate
+when the first block of the gate reaches it with own set and the tag of its
+own command. tag toggles with every command armed on an engine, so blocks of
+a gate that an earlier, aborted command owned are never taken by the next.
+The dispatcher sets own for exactly the gates a command covers, from its
+first gate rise to the gate in which it ends.
+
+The averager drives the quarter of the offset stream into the timing unit
+(o_quarter to i_avg_quarter), which uses it in gates of an average command.
+The averager reads the user pattern through the checker's read port, one
+32-bit word a cycle, one cycle after the address.
+
+The engine units and their DMA clients are listed below.
+
+============= ============ =====================================================
+Unit          DMA client   Sample inputs
+============= ============ =====================================================
+wgx_averager  3 averager   ablk_t from the alignment line, cblk_t
+wgx_capture   1 capture    i_sample, fvec_t, rblk_t, ablk_t, eblk_t, cblk_t,
+                           timing_probe_t
+wgx_stream    0 stream     cblk_t
+wgx_histo     2 histogram  i_sample and i_read_gate, fvec_t, rblk_t, yblk_t,
+                           eblk_t
+============= ============ =====================================================
+
+
 DMA
 ===
 
@@ -832,6 +1096,7 @@ Errors above threshold in a window     LOCK_LOSS counts one, relock, slip counte
 Average adds nothing in a gate         NO_PROGRESS after the limit
 Stream region full                     Stream stops, record TRUNCATED, TRUNCATED set
 Stream buffer full                     Stream stops, buffered data written, record OVERRUN
+Commit_setup on scope, stream or histo Record with DESC_ERROR, cause 8
 AXI4 error response                    BUS_ERROR set, record flagged, transfer continues
 Record ring full                       Records wait, no new command is armed
 Counter at its limit                   Saturates, SATURATED bit and FLAGS bit 0 in the record
@@ -861,4 +1126,11 @@ Two DMA clients ready in one cycle            Stream first, then round robin; th
                                               of bursts between clients is otherwise free
 Write and read of one register at once        The read returns the value of its AR cycle
 Staging word write while a push is answered   The push has taken the words of its own cycle
+Two engines end in the same cycle             Records in engine order: primary, capture,
+                                              stream, histogram
+Trigger while a scope fills post or drains    Ignored and counted in the record
+Abort while a scope drains into a stalled     Bursts already issued complete, no new burst,
+port                                          record ABORTED after their responses
+Abort while an average correlates             Calculation stops, nothing more is written,
+                                              record ABORTED
 ============================================= ==================================================

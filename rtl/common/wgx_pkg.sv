@@ -105,6 +105,7 @@ package wgx_pkg;
     logic               start;
     logic               stop;
     logic [COUNT_W-1:0] count;
+    logic [1:0]         pass;
     tsamp_t [LANES-1:0] main;
     tsamp_t [LANES-1:0] offs;
   } tvec_t;
@@ -123,6 +124,7 @@ package wgx_pkg;
   // Repacker output: main and offset samples side by side
   typedef struct packed {
     blk_hdr_t           hdr;
+    logic [1:0]         pass;
     tsamp_t [LANES-1:0] main;
     tsamp_t [LANES-1:0] offs;
   } rblk_t;
@@ -178,8 +180,11 @@ package wgx_pkg;
   } eblk_t;
 
   // Aligned equalizer streams for the averager and capture
+  // pass is the offset quarter of lane 0, so every lane of a block whose
+  // pass is new was taken at the new offset.
   typedef struct packed {
     blk_hdr_t           hdr;
+    logic [1:0]         pass;
     tsamp_t [LANES-1:0] x;
     y_t [LANES-1:0]     y;
     tsamp_t [LANES-1:0] offs;
@@ -246,7 +251,8 @@ package wgx_pkg;
     DERR_TARGET  = 4'd4,
     DERR_PERIOD  = 4'd5,
     DERR_RANGE   = 4'd6,
-    DERR_WINDOW  = 4'd7
+    DERR_WINDOW  = 4'd7,
+    DERR_COMMIT  = 4'd8
   } desc_error_e;
 
   // -------------------------------------------------------------------------
@@ -322,6 +328,9 @@ package wgx_pkg;
     logic [7:0]              no_progress_gates;
     logic [31:0]             lock_fail_bits;
     logic [USER_LEN_W-1:0]   user_len;
+    pattern_e                default_pattern;
+    target_e                 default_target;
+    logic                    default_eq_adapt;
     // statistics
     logic [4:0]              event_gap;
     logic [3:0]              hist_shift;
@@ -335,17 +344,32 @@ package wgx_pkg;
   // -------------------------------------------------------------------------
   // Gate context
   // -------------------------------------------------------------------------
+  // Ownership of a gate by the capture, stream and histogram engines. tag
+  // toggles with every command armed on the engine, so a unit never takes a
+  // gate of the command before it.
   typedef struct packed {
-    logic                measure;
-    logic                average;
-    logic                cmd_first;
-    pattern_e            pattern;
-    target_e             target_sel;
-    logic                eq_adapt;
-    tgt_t [TGT_TAPS-1:0] target;
-    logic [CNT_W-1:0]    bits_limit;
-    logic [1:0]          quarter;
-    setup_t              setup;
+    logic own;
+    logic tag;
+  } eng_gate_t;
+
+  localparam int CMD_ENGINES = 4;
+  localparam int ENG_PRIMARY = 0;
+  localparam int ENG_CAPTURE = 1;
+  localparam int ENG_STREAM = 2;
+  localparam int ENG_HISTO = 3;
+
+  typedef struct packed {
+    logic                    measure;
+    logic                    average;
+    eng_gate_t [CMD_ENGINES-1:0] engine;
+    logic                    cmd_first;
+    pattern_e                pattern;
+    target_e                 target_sel;
+    logic                    eq_adapt;
+    tgt_t [TGT_TAPS-1:0]     target;
+    logic [CNT_W-1:0]        bits_limit;
+    logic [1:0]              quarter;
+    setup_t                  setup;
   } gate_ctx_t;
 
   // -------------------------------------------------------------------------
@@ -374,6 +398,30 @@ package wgx_pkg;
     logic locked;
     logic lock_fail;
   } gate_summary_t;
+
+  // -------------------------------------------------------------------------
+  // Engine commands and results
+  // -------------------------------------------------------------------------
+  localparam int RESULT_WORDS = 5;
+  typedef logic [RESULT_WORDS-1:0][31:0] result_t;
+
+  // Dispatcher to an engine unit. arm and abort are one-cycle pulses, and
+  // desc and tag hold from arm until the unit reports done.
+  typedef struct packed {
+    logic  arm;
+    logic  abort;
+    logic  tag;
+    desc_t desc;
+  } eng_cmd_t;
+
+  // Engine unit to dispatcher. done is a one-cycle pulse once the unit has
+  // closed its DMA region and every burst has its write response.
+  typedef struct packed {
+    logic    busy;
+    logic    done;
+    status_e status;
+    result_t result;
+  } eng_rsp_t;
 
   // -------------------------------------------------------------------------
   // DMA clients
