@@ -1,0 +1,2 @@
+rtl/histo/wgx_histo_lane.sv
+rtl/histo/wgx_histo.sv
