@@ -618,11 +618,16 @@ Probe Name          Valid cycles           Sample of lane i
 4     error         equalizer error blocks e of lane i
 5     bits          checker output blocks  bit 0 detected bit, 1 reference bit, 2 error,
                                            3 checked, 4 data, 5 locked, 6 i < count
-6     timing        every cycle of a gate  0 phase error, 1 and 2 integrator bits 15:0
-                                           and 31:16, 3 to 5 NCO phase bits 15:0, 31:16
-                                           and 33:32 sign-extended, 6 bit 0 acquiring
+6     timing        every cycle of a gate  0 phase error of the detector (Sample Path
+                                           Arithmetic), 1 and 2 integrator bits 15:0 and
+                                           31:16, 3 to 5 NCO phase P bits 15:0, 31:16 and
+                                           33:32 sign-extended, 6 bit 0 acquiring
 7     offset        aligned blocks         offset-stream sample i, zero for i >= count
 ===== ============= ====================== =================================================
+
+The NCO phase P of the timing probe is the time of the first T-instant of the
+next cycle, counted from that cycle's first input sample, in input samples
+with 28 fraction bits.
 
 The triggers are listed below. A trigger is taken only once the ring holds
 at least one cycle.
@@ -692,7 +697,15 @@ the current gate there and ends with TRUNCATED. When the stream buffer cannot
 take a beat, the stream stops at that beat, writes what is buffered and a
 trailer with the overrun flag, and ends with OVERRUN. Bits after the lost
 beat are not written. On abort it writes the trailer of the current gate with
-the abort flag. The DMA serves the stream before every other client.
+the abort flag. An abort in mid-gate first writes the bits packed so far as
+a last, zero-filled beat, and an abort between gates writes no trailer. The
+DMA serves the stream before every other client.
+
+A beat that is due while the previous trailer still waits for the buffer, or
+in the cycle in which it is taken, is lost as at a full buffer, and so is the
+end of a gate that arrives while the previous trailer waits. When the trailer
+of a complete gate fills the region and gates remain, the stream ends with
+TRUNCATED after it, and that trailer has no flag set.
 
 Histogram
 ---------
@@ -716,7 +729,9 @@ Source  Name           Samples of an owned gate
 
 After its last gate the unit writes the 256 bins, bin b at byte 4b, as 1,024
 bytes into the region and ends with DONE. The bins are clear again before the
-next histo can start.
+next histo can start. The gates counted include a gate cut short by an abort.
+An abort during the readout writes no further beat, but the beats already
+taken by the DMA are written.
 
 Records
 -------
@@ -1027,8 +1042,9 @@ eng_rsp_t, both in wgx_pkg. arm is a one-cycle pulse when a validated command
 is armed, and desc and tag hold from then until the unit reports done. abort
 is a one-cycle pulse. done is a one-cycle pulse after the unit has closed its
 DMA region and every burst of the command has its write response, with
-status and the five result words of the record valid in that cycle. busy is
-high from arm to done.
+status, flags and the five result words of the record valid in that cycle.
+flags is ORed into record FLAGS bits 3:0. busy is high from the cycle after
+arm through the cycle of done.
 
 The gate context carries, for the capture, stream and histogram engines, an
 own bit and the tag of the command that owns the gate. A unit takes a gate

@@ -67,3 +67,39 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_angle.sv" -match "*'at
 // The timing probe and the aligned streams feed capture and the averager, which are not in this build
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/wgx_dsa.sv" -match "*'timing_probe'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/wgx_dsa.sv" -match "*'ablk'*"
+
+// Engine commands carry a field named abort, which is also a C library name
+lint_off -rule SYMRSVDWORD -file "*rtl/common/wgx_pkg.sv"
+
+// Capture: the probe taps, the checker block, the gate context, the command
+// and the DMA response arrive whole, and only some of their fields are used
+lint_off -rule UNUSEDSIGNAL -file "*rtl/capture/wgx_capture_probe.sv" -match "*'i_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/capture/wgx_capture_probe.sv" -match "*'hdr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/capture/wgx_capture_trigger.sv" -match "*'i_chk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/capture/wgx_capture_trigger.sv" -match "*'i_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/capture/wgx_capture.sv" -match "*'i_cmd'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/capture/wgx_capture.sv" -match "*'i_dma_rsp'*"
+
+// Stream and histogram: the gate context, sample records and DMA response
+// arrive whole, and each unit reads only its own fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stream/wgx_stream.sv" -match "*'i_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stream/wgx_stream.sv" -match "*'i_chk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stream/wgx_stream.sv" -match "*'i_window'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stream/wgx_stream.sv" -match "*'i_dma_rsp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/histo/wgx_histo.sv" -match "*'i_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/histo/wgx_histo.sv" -match "*'i_fe'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/histo/wgx_histo.sv" -match "*'i_rblk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/histo/wgx_histo.sv" -match "*'i_err'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/histo/wgx_histo.sv" -match "*'i_dma_rsp'*"
+
+// Averager: the gate context, the aligned block, the checker block, the command
+// and the DMA response arrive whole, and only some of their fields are used
+lint_off -rule UNUSEDSIGNAL -file "*rtl/averager/wgx_averager.sv" -match "*'i_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/averager/wgx_averager.sv" -match "*'i_align'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/averager/wgx_averager.sv" -match "*'i_chk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/averager/wgx_averager.sv" -match "*'i_cmd'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/averager/wgx_averager.sv" -match "*'i_dma_rsp'*"
+
+// The filter takes the repacked block whole, and its pass tag is carried
+// around the filter by the equalizer
+lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/wgx_eq_fir.sv" -match "*'i_blk'*"
