@@ -1,14 +1,39 @@
-# Bounded proof of the DMA port rules at 16-beat buffers, depth 20 cycles, windows below 16 MiB
+# Bounded proof of the DMA port rules, the stream priority and the capture
+# drain, at 16-beat client buffers (32 in task deep) and a 16-cycle capture
+# ring. The depth of each task is given below and in the capture unit note.
+#   bmc      free clients, free windows below 16 MiB, resets at will, depth 20
+#   capture  the capture unit alone as client 1, free windows, port and
+#            resets, depth 26
+#   deep     fixed 4 KiB windows, an always ready port, streaming stream,
+#            histogram, averager and record clients and the capture, depth 40,
+#            which holds eight outstanding bursts and full 16-beat bursts
+#   cover    the covers that show those states in the deep setting, depth 40
+[tasks]
+bmc
+capture
+deep
+cover
+
 [options]
-mode bmc
-depth 20
+bmc: mode bmc
+bmc: depth 20
+capture: mode bmc
+capture: depth 26
+deep: mode bmc
+deep: depth 40
+cover: mode cover
+cover: depth 40
+cover: vcd off
 multiclock off
 
 [engines]
 smtbmc --nopresat bitwuzla
 
 [script]
-read_slang --ignore-assertions wgx_pkg.sv wgx_fifo.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
+bmc: read_slang --ignore-assertions -G SETTING=0 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
+capture: read_slang --ignore-assertions -G SETTING=1 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
+deep: read_slang --ignore-assertions -G SETTING=2 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
+cover: read_slang --ignore-assertions -G SETTING=2 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
 rename wgx_dma_formal_core wgx_dma_formal_checked
 read_slang wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 delete =wgx_dma_formal_core
@@ -23,12 +48,18 @@ opt
 [files]
 rtl/common/wgx_pkg.sv
 rtl/common/wgx_fifo.sv
+rtl/common/wgx_ram_sp.sv
 rtl/common/wgx_ram_1r1w.sv
 dv/macros/fakeregfile_128x64.sv
 rtl/dma/wgx_dma_stream_fifo.sv
 rtl/dma/wgx_dma_region.sv
 rtl/dma/wgx_dma_ring.sv
 rtl/dma/wgx_dma.sv
+rtl/capture/wgx_capture_pkg.sv
+rtl/capture/wgx_capture_probe.sv
+rtl/capture/wgx_capture_trigger.sv
+rtl/capture/wgx_capture_ring.sv
+rtl/capture/wgx_capture.sv
 dv/formal/dma/wgx_dma_formal_pkg.sv
 dv/formal/dma/wgx_dma_formal_core.sv
 dv/formal/dma/wgx_dma_formal.sv

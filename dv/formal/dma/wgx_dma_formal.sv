@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// wgx_dma_formal.sv  Assertions on the DMA port checks
+// wgx_dma_formal.sv  Assertions and covers on the DMA port checks
 // ---------------------------------------------------------------------------
 
 // Port view of the checked core, which is read on its own
@@ -18,7 +18,18 @@ module wgx_dma_formal_core
     output logic  o_w_length,
     output logic  o_wstrb,
     output logic  o_aw_held,
-    output logic  o_w_held
+    output logic  o_w_held,
+    output logic  o_priority,
+    output logic  o_cap_open,
+    output logic  o_cap_beats,
+    output logic  o_cap_abort,
+    output logic  o_cap_done,
+    output logic  o_cap_region,
+    output logic  o_reach_outstanding,
+    output logic  o_reach_full,
+    output logic  o_reach_capture,
+    output logic  o_reach_priority,
+    output logic  o_reach_scope
 );
 endmodule
 
@@ -39,20 +50,42 @@ module wgx_dma_formal
   logic wstrb;
   logic aw_held;
   logic w_held;
+  logic priority_ok;
+  logic cap_open;
+  logic cap_beats;
+  logic cap_abort;
+  logic cap_done;
+  logic cap_region;
+  logic reach_outstanding;
+  logic reach_full;
+  logic reach_capture;
+  logic reach_priority;
+  logic reach_scope;
 
   wgx_dma_formal_core u_core (
-      .i_clk(i_clk),
-      .i_free(i_free),
-      .o_aligned(aligned),
-      .o_boundary(boundary),
-      .o_fixed(fixed),
-      .o_window(window),
-      .o_outstanding(outstanding),
-      .o_w_after_aw(w_after_aw),
-      .o_w_length(w_length),
-      .o_wstrb(wstrb),
-      .o_aw_held(aw_held),
-      .o_w_held(w_held)
+      .i_clk              (i_clk),
+      .i_free             (i_free),
+      .o_aligned          (aligned),
+      .o_boundary         (boundary),
+      .o_fixed            (fixed),
+      .o_window           (window),
+      .o_outstanding      (outstanding),
+      .o_w_after_aw       (w_after_aw),
+      .o_w_length         (w_length),
+      .o_wstrb            (wstrb),
+      .o_aw_held          (aw_held),
+      .o_w_held           (w_held),
+      .o_priority         (priority_ok),
+      .o_cap_open         (cap_open),
+      .o_cap_beats        (cap_beats),
+      .o_cap_abort        (cap_abort),
+      .o_cap_done         (cap_done),
+      .o_cap_region       (cap_region),
+      .o_reach_outstanding(reach_outstanding),
+      .o_reach_full       (reach_full),
+      .o_reach_capture    (reach_capture),
+      .o_reach_priority   (reach_priority),
+      .o_reach_scope      (reach_scope)
   );
 
   always_ff @(posedge i_clk) begin
@@ -66,6 +99,20 @@ module wgx_dma_formal
     assert (wstrb);
     assert (aw_held);
     assert (w_held);
+    assert (priority_ok);
+    assert (cap_open);
+    assert (cap_beats);
+    assert (cap_abort);
+    assert (cap_done);
+    assert (cap_region);
+  end
+
+  always_ff @(posedge i_clk) begin
+    cover (reach_outstanding);
+    cover (reach_full);
+    cover (reach_capture);
+    cover (reach_priority);
+    cover (reach_scope);
   end
 
 endmodule

@@ -1,11 +1,13 @@
 // ---------------------------------------------------------------------------
-// wgx_dma_formal_core.sv  DMA with free clients and port-side checks
+// wgx_dma_formal_core.sv  DMA with capture, free clients and port-side checks
 // ---------------------------------------------------------------------------
 
 module wgx_dma_formal_core
   import wgx_pkg::*;
   import wgx_dma_formal_pkg::*;
-(
+#(
+    parameter int SETTING = 0
+) (
     input  logic  i_clk,
     input  free_t i_free,
     output logic  o_aligned,
@@ -17,10 +19,27 @@ module wgx_dma_formal_core
     output logic  o_w_length,
     output logic  o_wstrb,
     output logic  o_aw_held,
-    output logic  o_w_held
+    output logic  o_w_held,
+    output logic  o_priority,
+    output logic  o_cap_open,
+    output logic  o_cap_beats,
+    output logic  o_cap_abort,
+    output logic  o_cap_done,
+    output logic  o_cap_region,
+    output logic  o_reach_outstanding,
+    output logic  o_reach_full,
+    output logic  o_reach_capture,
+    output logic  o_reach_priority,
+    output logic  o_reach_scope
 );
 
   localparam int LEN_SLOTS = 16;
+  // Settings: 0 free clients, 1 the capture alone, 2 the deep run
+  localparam bit CAPTURE = SETTING != 0;
+  localparam bit ALONE = SETTING == 1;
+  localparam bit DEEP = SETTING == 2;
+  localparam int BUFFER_DEPTH = DEEP ? 32 : 16;
+  localparam int DEEP_BEATS = 17;
   localparam int COUNT_W = 5;
 
   logic                          started_r;
@@ -50,34 +69,164 @@ module wgx_dma_formal_core
   logic                          bvalid;
   logic                          bready;
 
-  // Reset in the first cycle, and at will later
+  // Reset in the first cycle, and at will later. The deep run resets only
+  // in the first cycle.
   initial started_r = 1'b0;
   always_ff @(posedge i_clk) started_r <= 1'b1;
-  assign rst_n = started_r && i_free.rst_n;
+  assign rst_n = started_r && (DEEP || i_free.rst_n);
+
+  // -------------------------------------------------------------------------
+  // Capture client at small size
+  // -------------------------------------------------------------------------
+  // Scopes on the ADC probe with its own triggers (rise, fall, level). pre and
+  // post keep within the 16-cycle ring, and the region comes from the free
+  // offset and length of client 1.
+  localparam int CAP_CYCLES = 16;
+
+  eng_cmd_t                  cap_cmd;
+  eng_rsp_t                  cap_rsp;
+  dma_req_t                  cap_req;
+  gate_ctx_t                 cap_ctx;
+  adc_t          [LANES-1:0] cap_sample;
+  fvec_t                     cap_fe;
+  rblk_t                     cap_rblk;
+  ablk_t                     cap_align;
+  eblk_t                     cap_err;
+  cblk_t                     cap_chk;
+  timing_probe_t             cap_timing;
+  logic          [      2:0] cap_trigger;
+  logic          [      3:0] cap_post;
+
+  assign cap_trigger = i_free.cap.trigger[1] ? 3'd5 : {2'b00, i_free.cap.trigger[0]};
+  assign cap_post    = {1'b0, i_free.cap.post} + 4'd1;
+
+  always_comb begin
+    cap_cmd = '0;
+    cap_cmd.arm = i_free.cap.arm && !cap_rsp.busy && rst_n;
+    cap_cmd.abort = i_free.cap.abort && cap_rsp.busy && rst_n;
+    cap_cmd.desc[0] = 32'(OP_SCOPE);
+    cap_cmd.desc[1] = {23'b0, i_free.cap.falling, 1'b0, cap_trigger, 4'b0};
+    cap_cmd.desc[2] = {26'b0, i_free.cap.pre, 3'b0};
+    cap_cmd.desc[3] = {25'b0, cap_post, 3'b0};
+    cap_cmd.desc[4] = DEEP ? '0 : {15'h0000, i_free.req[DMA_CAPTURE].offset[16:0]};
+    cap_cmd.desc[5] = DEEP ? {20'h00000, i_free.req[DMA_CAPTURE].length[11:0]} :
+        {15'h0000, i_free.req[DMA_CAPTURE].length[16:0]};
+    cap_cmd.desc[6] = 32'($signed(i_free.cap.level));
+    for (int i = 0; i < LANES; i++) cap_sample[i] = i_free.cap.sample;
+  end
+
+  assign cap_ctx    = '0;
+  assign cap_fe     = '0;
+  assign cap_rblk   = '0;
+  assign cap_align  = '0;
+  assign cap_err    = '0;
+  assign cap_chk    = '0;
+  assign cap_timing = '0;
+
+  wgx_capture #(
+      .CYCLES(CAP_CYCLES)
+  ) u_capture (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_ctx         (cap_ctx),
+      .i_sample_valid(i_free.cap.sample_valid),
+      .i_sample      (cap_sample),
+      .i_read_gate   (i_free.cap.read_gate),
+      .i_fe          (cap_fe),
+      .i_rblk        (cap_rblk),
+      .i_align       (cap_align),
+      .i_err         (cap_err),
+      .i_chk         (cap_chk),
+      .i_timing      (cap_timing),
+      .i_cmd         (cap_cmd),
+      .o_rsp         (cap_rsp),
+      .o_dma_req     (cap_req),
+      .i_dma_rsp     (rsp[DMA_CAPTURE])
+  );
 
   // Client data plays no part in the checks. Offsets and lengths reach just
-  // past the largest window.
+  // past the largest window. With the capture, it drives client 1, and when
+  // it runs alone the other clients stay idle.
+  //
+  // In the deep run the stream, histogram and averager clients each open a
+  // 17-beat region at offset 0, offer a beat every cycle, close and open
+  // again after done, and the record client offers a beat every cycle. So
+  // each of them has a 16-beat burst and a 1-beat tail in flight early.
+  logic [DMA_CLIENTS-1:0] deep_active_r;
+  logic [DMA_CLIENTS-1:0] deep_closed_r;
+  logic [            4:0] deep_beats_r  [DMA_CLIENTS];
+
   always_comb begin
     req = i_free.req;
     for (int c = 0; c < DMA_CLIENTS; c++) begin
-      req[c].data   = {AXI_DATA_W / 32{32'(c)}};
-      req[c].offset = {15'h0000, i_free.req[c].offset[16:0]};
-      req[c].length = {15'h0000, i_free.req[c].length[16:0]};
+      req[c].data = {AXI_DATA_W / 32{32'(c)}};
+      req[c].offset = DEEP ? '0 : {15'h0000, i_free.req[c].offset[16:0]};
+      req[c].length = DEEP ? {20'h00000, i_free.req[c].length[11:0]} :
+          {15'h0000, i_free.req[c].length[16:0]};
+      if (DEEP && c != DMA_CAPTURE && c != DMA_RECORD) begin
+        req[c].open   = started_r && !deep_active_r[c];
+        req[c].length = 32'(16 * DEEP_BEATS);
+        req[c].valid  = deep_active_r[c] && deep_beats_r[c] < 5'(DEEP_BEATS);
+        req[c].close  = deep_active_r[c] && deep_beats_r[c] == 5'(DEEP_BEATS) && !deep_closed_r[c];
+      end
+    end
+    if (DEEP) begin
+      req[DMA_RECORD].valid = 1'b1;
+    end
+    if (ALONE) begin
+      for (int c = 0; c < DMA_CLIENTS; c++) begin
+        req[c].open  = 1'b0;
+        req[c].valid = 1'b0;
+        req[c].close = 1'b0;
+      end
+    end
+    if (CAPTURE) begin
+      req[DMA_CAPTURE]      = cap_req;
+      req[DMA_CAPTURE].data = {AXI_DATA_W / 32{32'(DMA_CAPTURE)}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      deep_active_r <= '0;
+      deep_closed_r <= '0;
+      for (int c = 0; c < DMA_CLIENTS; c++) deep_beats_r[c] <= '0;
+    end else begin
+      for (int c = 0; c < DMA_CLIENTS; c++) begin
+        if (req[c].open) begin
+          deep_active_r[c] <= 1'b1;
+          deep_closed_r[c] <= 1'b0;
+          deep_beats_r[c]  <= '0;
+        end else if (rsp[c].done) begin
+          deep_active_r[c] <= 1'b0;
+        end
+        if (req[c].close) deep_closed_r[c] <= 1'b1;
+        if (req[c].valid && rsp[c].ready) deep_beats_r[c] <= deep_beats_r[c] + 1'b1;
+      end
     end
   end
 
   assign ring_rd = i_free.ring_rd;
-  assign awready = i_free.awready;
-  assign wready  = i_free.wready;
+  assign awready = DEEP || i_free.awready;
+  assign wready  = DEEP || i_free.wready;
   assign bresp   = i_free.bresp;
 
   // Windows are taken in the first cycle and then stay put. At this size a
-  // base lies below 16 MiB and a window holds at most 64 KiB.
-  always_ff @(posedge i_clk) begin
-    if (!started_r) begin
-      for (int c = 0; c < DMA_CLIENTS; c++) begin
-        windows[c].base <= {16'h0000, i_free.windows[c].base[23:0]};
-        windows[c].size <= {16'h0000, i_free.windows[c].size[15:0]};
+  // base lies below 16 MiB and a window holds at most 64 KiB. The deep run
+  // gives client c the 4 KiB window at 4 KiB * c, and its regions start at
+  // offset 0, so its address arithmetic folds to constants.
+  if (DEEP) begin : g_deep_windows
+    for (genvar c = 0; c < DMA_CLIENTS; c++) begin : g_window
+      assign windows[c].base = AXI_ADDR_W'(c) << 12;
+      assign windows[c].size = 32'h0000_1000;
+    end
+  end else begin : g_free_windows
+    always_ff @(posedge i_clk) begin
+      if (!started_r) begin
+        for (int c = 0; c < DMA_CLIENTS; c++) begin
+          windows[c].base <= {16'h0000, i_free.windows[c].base[23:0]};
+          windows[c].size <= {16'h0000, i_free.windows[c].size[15:0]};
+        end
       end
     end
   end
@@ -86,9 +235,9 @@ module wgx_dma_formal_core
   // Device at small size
   // -------------------------------------------------------------------------
   wgx_dma #(
-      .STREAM_DEPTH (16),
-      .CAPTURE_DEPTH(16),
-      .RESULT_DEPTH (16)
+      .STREAM_DEPTH (BUFFER_DEPTH),
+      .CAPTURE_DEPTH(BUFFER_DEPTH),
+      .RESULT_DEPTH (BUFFER_DEPTH)
   ) u_dma (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
@@ -185,6 +334,58 @@ module wgx_dma_formal_core
     assign in_window[c] = ({1'b0, awaddr} >= lo) && (burst_end <= hi);
   end
 
+  // Capture region, beats and aborts
+  logic                cap_open_r;
+  logic                cap_aborted_r;
+  logic                cap_dma_done_r;
+  logic [         4:0] cap_beats_r;
+  logic [         4:0] cap_limit_r;
+  logic [AXI_ADDR_W:0] cap_lo_r;
+  logic [AXI_ADDR_W:0] cap_hi_r;
+  logic [AXI_ADDR_W:0] cap_window_lo;
+  logic [AXI_ADDR_W:0] cap_window_hi;
+  logic [AXI_ADDR_W:0] cap_open_lo;
+  logic [AXI_ADDR_W:0] cap_open_hi;
+
+  assign cap_window_lo = {1'b0, windows[DMA_CAPTURE].base[AXI_ADDR_W-1:8], 8'h00};
+  assign cap_window_hi = cap_window_lo + {9'b0, windows[DMA_CAPTURE].size[31:8], 8'h00};
+  assign cap_open_lo = cap_window_lo + {9'b0, cap_req.offset[31:8], 8'h00};
+  assign cap_open_hi   = (cap_req.length == '0 ||
+                          cap_open_lo + {9'b0, cap_req.length} > cap_window_hi) ?
+      cap_window_hi : cap_open_lo + {9'b0, cap_req.length};
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      cap_open_r     <= 1'b0;
+      cap_aborted_r  <= 1'b0;
+      cap_dma_done_r <= 1'b0;
+      cap_beats_r    <= '0;
+      cap_limit_r    <= '0;
+      cap_lo_r       <= '0;
+      cap_hi_r       <= '0;
+    end else begin
+      if (cap_req.open) begin
+        cap_open_r  <= 1'b1;
+        cap_beats_r <= '0;
+        cap_lo_r    <= cap_open_lo;
+        cap_hi_r    <= cap_open_hi;
+      end else if (rsp[DMA_CAPTURE].done) begin
+        cap_open_r <= 1'b0;
+      end
+      if (cap_req.valid && rsp[DMA_CAPTURE].ready) begin
+        cap_beats_r <= cap_beats_r + 1'b1;
+      end
+      if (cap_cmd.arm) begin
+        cap_aborted_r <= 1'b0;
+        cap_beats_r   <= '0;
+        cap_limit_r   <= 5'(i_free.cap.pre) + 5'(cap_post);
+      end else if (cap_cmd.abort) begin
+        cap_aborted_r <= 1'b1;
+      end
+      cap_dma_done_r <= rsp[DMA_CAPTURE].done;
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Checks, each true when it holds
   // -------------------------------------------------------------------------
@@ -205,6 +406,29 @@ module wgx_dma_formal_core
     // held under backpressure
     o_aw_held = !(rst_n && aw_stall_r) || (awvalid && {awaddr, awlen} == aw_held_r);
     o_w_held = !(rst_n && w_stall_r) || (wvalid && wlast == w_held_r);
+    // the stream client goes first
+    o_priority = !(rst_n && u_dma.grant_any && u_dma.burst_valid[DMA_STREAM]) ||
+                 u_dma.grant[DMA_STREAM];
+    // capture drain: beats only into its open region, no more than pre + post,
+    // none after an abort, done only after the region is done
+    o_cap_open = !CAPTURE || !rst_n ||
+                 !(cap_req.valid && !cap_open_r) && !(cap_req.open && cap_open_r);
+    o_cap_beats = !CAPTURE || !rst_n || cap_beats_r <= cap_limit_r;
+    o_cap_abort = !CAPTURE || !(rst_n && cap_aborted_r && cap_req.valid);
+    o_cap_done = !CAPTURE || !(rst_n && cap_rsp.done) || cap_dma_done_r;
+    o_cap_region = !CAPTURE || !(rst_n && awvalid && u_dma.aw_client_r == 3'(DMA_CAPTURE)) ||
+                   ({1'b0, awaddr} >= cap_lo_r && burst_end <= cap_hi_r);
   end
+
+  // -------------------------------------------------------------------------
+  // Reached states, for the covers
+  // -------------------------------------------------------------------------
+  assign o_reach_outstanding = rst_n && outstanding_r == COUNT_W'(AXI_MAX_OUTSTANDING);
+  assign o_reach_full = rst_n && aw_handshake && awlen == 8'(AXI_MAX_BEATS - 1);
+  assign o_reach_capture = CAPTURE && rst_n && aw_handshake && u_dma.aw_client_r == 3'(DMA_CAPTURE);
+  assign o_reach_priority = rst_n && u_dma.grant[DMA_STREAM] &&
+                            (u_dma.burst_valid & ~(DMA_CLIENTS'(1) << DMA_STREAM)) != '0;
+  assign o_reach_scope = CAPTURE && rst_n && cap_rsp.done && cap_rsp.status == ST_DONE &&
+                         cap_rsp.result[1] != '0;
 
 endmodule

@@ -6,6 +6,20 @@ package wgx_dma_formal_pkg;
 
   import wgx_pkg::*;
 
+  // Scope commands and the ADC tap of the capture client
+  typedef struct packed {
+    logic               arm;
+    logic               abort;
+    logic [1:0]         trigger;
+    logic               falling;
+    logic [2:0]         pre;
+    logic [2:0]         post;
+    logic [7:0]         level;
+    logic               sample_valid;
+    logic [7:0] sample;
+    logic               read_gate;
+  } cap_free_t;
+
   typedef struct packed {
     logic                          rst_n;
     dma_req_t [DMA_CLIENTS-1:0]    req;
@@ -15,6 +29,7 @@ package wgx_dma_formal_pkg;
     logic                          bvalid;
     logic [1:0]                    bresp;
     dma_window_t [DMA_CLIENTS-1:0] windows;
+    cap_free_t                     cap;
   } free_t;
 
 endpackage

@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+dv/macros/fakeram7_256x256.sv
+-f rtl/capture/capture.f
+dv/unit/capture_scope/tb_capture_scope.sv
