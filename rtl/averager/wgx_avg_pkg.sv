@@ -1,0 +1,61 @@
+// ---------------------------------------------------------------------------
+// wgx_avg_pkg.sv  Averager widths and internal records
+// ---------------------------------------------------------------------------
+
+package wgx_avg_pkg;
+
+  import wgx_pkg::*;
+
+  // -------------------------------------------------------------------------
+  // Accumulators
+  // -------------------------------------------------------------------------
+  localparam int BANKS = 16;
+  localparam int BANK_W = 4;
+  localparam int POS_W = 11;
+  localparam int PERIOD_W = 12;
+  localparam int PHASES_MAX = 4;
+  localparam int PASS_W = 2;
+  localparam int ROW_W = PASS_W + POS_W - BANK_W;
+  localparam int WORD_ADDR_W = ROW_W - 1;
+  localparam int BANK_WORDS = 2 ** WORD_ADDR_W;
+  localparam int ACC_W = 32;
+  localparam int PERIODS_W = 16;
+
+  // -------------------------------------------------------------------------
+  // Correlation and transition response
+  // -------------------------------------------------------------------------
+  localparam int LAGS = 65;
+  localparam int LAG_REACH = 32;
+  localparam int SUM_W = 48;
+  localparam int H_COUNT_MAX = LAGS * PHASES_MAX;
+  localparam int H_ADDR_W = 9;
+
+  // -------------------------------------------------------------------------
+  // Calculation
+  // -------------------------------------------------------------------------
+  localparam int FRAC_W = 16;
+  localparam int DELTA_W = 24;
+  localparam int WIDE_W = 64;
+  localparam int MCAND_W = 60;
+  localparam int MPLIER_W = 24;
+
+  // Samples of one block for one pass, placed from position start on. The
+  // first n_before lanes from lane first run up to the period end, and the
+  // n_after lanes behind them start again at position 0.
+  typedef struct packed {
+    logic [PASS_W-1:0]     phase;
+    logic [POS_W-1:0]      start;
+    logic [LANE_IDX_W-1:0] first;
+    logic [COUNT_W-1:0]    n_before;
+    logic [COUNT_W-1:0]    n_after;
+    tsamp_t [LANES-1:0]    offs;
+  } avg_entry_t;
+
+  // One accumulator update on a bank
+  typedef struct packed {
+    logic             valid;
+    logic [ROW_W-1:0] row;
+    tsamp_t sample;
+  } bank_op_t;
+
+endpackage
