@@ -78,8 +78,20 @@ module wgx_equalizer
   // -------------------------------------------------------------------------
   // Alignment with the checker output
   // -------------------------------------------------------------------------
+  // Pass tag delayed by the two filter stages
+  logic [1:0][1:0] pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_r <= '0;
+    end else begin
+      pass_r <= {pass_r[0], i_blk.pass};
+    end
+  end
+
   always_comb begin
     entry.hdr  = y.hdr;
+    entry.pass = pass_r[1];
     entry.x    = x;
     entry.y    = y.lane;
     entry.offs = offs;

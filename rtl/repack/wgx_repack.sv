@@ -38,6 +38,9 @@ module wgx_repack #(
   logic                         first_nxt;
   logic                         tag_r;
   logic                         tag_nxt;
+  logic           [        1:0] pass_r;
+  logic           [        1:0] pass_nxt;
+  logic           [        1:0] lane0_pass;
   logic                         active;
   logic                         pending_first;
   logic                         full;
@@ -54,6 +57,9 @@ module wgx_repack #(
   assign total         = TOTAL_W'(base) + TOTAL_W'(i_tv.count);
   assign full          = active && (total >= TOTAL_W'(LANES));
   assign close         = active && i_tv.stop;
+
+  // The pass of a block is the one of the tvec that gave its lane 0
+  assign lane0_pass    = (base != '0) ? pass_r : i_tv.pass;
 
   // -------------------------------------------------------------------------
   // Merge held and new samples
@@ -94,6 +100,7 @@ module wgx_repack #(
     open_nxt  = open_r;
     first_nxt = first_r;
     tag_nxt   = tag_r;
+    pass_nxt  = pass_r;
 
     if (active) begin
       open_nxt  = !i_tv.stop;
@@ -101,14 +108,17 @@ module wgx_repack #(
       if (full) begin
         held_nxt = merged[MERGED-1:LANES];
         fill_nxt = COUNT_W'(total - TOTAL_W'(LANES));
+        pass_nxt = i_tv.pass;
       end else begin
         held_nxt = merged[HELD-1:0];
         fill_nxt = COUNT_W'(total);
+        pass_nxt = lane0_pass;
       end
       if (close) begin
         held_nxt = '0;
         fill_nxt = '0;
         tag_nxt  = !tag_r;
+        pass_nxt = '0;
       end
     end
   end
@@ -123,6 +133,7 @@ module wgx_repack #(
     blk_nxt.hdr.last  = close;
     blk_nxt.hdr.tag   = tag_r;
     blk_nxt.hdr.count = full ? FULL_COUNT : COUNT_W'(total);
+    blk_nxt.pass      = lane0_pass;
     for (int j = 0; j < LANES; j++) begin
       blk_nxt.main[j] = merged[j].main;
       blk_nxt.offs[j] = merged[j].offs;
@@ -142,6 +153,7 @@ module wgx_repack #(
       open_r  <= 1'b0;
       first_r <= 1'b0;
       tag_r   <= 1'b0;
+      pass_r  <= '0;
       blk_r   <= '0;
     end else begin
       held_r  <= held_nxt;
@@ -149,6 +161,7 @@ module wgx_repack #(
       open_r  <= open_nxt;
       first_r <= first_nxt;
       tag_r   <= tag_nxt;
+      pass_r  <= pass_nxt;
       blk_r   <= blk_nxt;
     end
   end

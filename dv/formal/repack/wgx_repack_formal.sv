@@ -10,7 +10,8 @@ module wgx_repack_formal #(
   input  logic                          i_start,
   input  logic                          i_stop,
   input  logic [wgx_pkg::COUNT_W-1:0]   i_count,
-  input  logic [LANES-1:0]              i_junk
+  input  logic [LANES-1:0]              i_junk,
+  input  logic [1:0]                    i_pass
 );
 
   // Every sample carries its number in main and its gate number beside it
@@ -39,6 +40,7 @@ module wgx_repack_formal #(
   logic [IDX_W-1:0]     held;
   logic [LANES-1:0][IDX_W-1:0] in_num;
   logic [LANES-1:0][IDX_W-1:0] out_num;
+  logic [1:0]           pass_of_r [2**IDX_W];
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
@@ -70,6 +72,7 @@ module wgx_repack_formal #(
     tv.start = start;
     tv.stop  = stop;
     tv.count = count;
+    tv.pass  = i_pass;
     for (int j = 0; j < LANES; j++) begin
       if (COUNT_W'(j) < count) begin
         tv.main[j] = TS_W'(in_num[j]);
@@ -120,6 +123,15 @@ module wgx_repack_formal #(
     end
   end
 
+  // Pass of each numbered sample, as its tvec carried it
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      if (COUNT_W'(j) < count) begin
+        pass_of_r[in_num[j]] <= i_pass;
+      end
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Properties
   // -------------------------------------------------------------------------
@@ -134,6 +146,13 @@ module wgx_repack_formal #(
           assert (blk.main[j] == '0 && blk.offs[j] == '0);
         end
       end
+    end
+  end
+
+  // A block carries the pass of the tvec that gave its lane 0
+  always_comb begin
+    if (!init_r && i_rst_n && blk.hdr.valid && blk.hdr.count != '0) begin
+      assert (blk.pass == pass_of_r[out_num[0]]);
     end
   end
 

@@ -17,14 +17,27 @@ module tb;
   int blk_cycles[$];
   int y_latency_min = 1 << 30;
   int y_latency_max = 0;
+  logic [1:0] blk_pass[$];
+  int pass_checks = 0;
+  int pass_nonzero = 0;
+
+  // The harness leaves the pass tag at zero, so it is replaced here in the
+  // middle of each cycle that holds a block.
+  always @(negedge clk) begin
+    if (blk.hdr.valid) begin
+      blk.pass = 2'($urandom);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       y_cycles.delete();
       blk_cycles.delete();
+      blk_pass.delete();
     end else begin
       if (blk.hdr.valid) begin
         blk_cycles.push_back(cycle);
+        blk_pass.push_back(blk.pass);
       end
       if (y.hdr.valid) begin
         int lat;
@@ -44,6 +57,17 @@ module tb;
           latency_count++;
           if (lat != ALIGN_DELAY) begin
             fail($sformatf("alignment latency %0d, expected %0d", lat, ALIGN_DELAY));
+          end
+          if (blk_pass.size() != 0) begin
+            logic [1:0] want;
+            want = blk_pass.pop_front();
+            pass_checks++;
+            if (want != '0) begin
+              pass_nonzero++;
+            end
+            if (align.pass != want) begin
+              fail($sformatf("aligned pass %0d, expected %0d", align.pass, want));
+            end
           end
         end
       end
@@ -92,6 +116,10 @@ module tb;
              y_latency_min, y_latency_max, latency_min, latency_max, latency_count);
     if (y_latency_min != 2 || y_latency_max != 2) begin
       fail("filter latency is not 2 cycles");
+    end
+    $display("pass tags checked %0d, nonzero %0d", pass_checks, pass_nonzero);
+    if (pass_checks == 0 || pass_nonzero == 0) begin
+      fail("no pass tag checked");
     end
     if (latency_count == 0) begin
       fail("no aligned block seen");

@@ -16,6 +16,7 @@ module tb;
     tsamp_t   main[LANES];
     tsamp_t   offs[LANES];
     int       born[LANES];
+    logic [1:0] pass;
     int       mode;
   } block_t;
 
@@ -42,6 +43,9 @@ module tb;
   tsamp_t held_main[$];
   tsamp_t held_offs[$];
   int     held_born[$];
+  logic [1:0] held_pass[$];
+  logic [1:0] pass = '0;
+  int     pass_checks = 0;
   int     flush_fill[LANES];
   int     max_latency[MODES];
 
@@ -104,6 +108,7 @@ module tb;
     b.hdr.tag   = tag;
     b.hdr.count = COUNT_W'(n);
     b.mode      = mode;
+    b.pass      = (n != 0) ? held_pass[0] : '0;
     for (int j = 0; j < LANES; j++) begin
       b.main[j] = '0;
       b.offs[j] = '0;
@@ -113,6 +118,7 @@ module tb;
       b.main[j] = held_main.pop_front();
       b.offs[j] = held_offs.pop_front();
       b.born[j] = held_born.pop_front();
+      void'(held_pass.pop_front());
     end
     first_pending = 1'b0;
     expected.push_back(b);
@@ -152,6 +158,12 @@ module tb;
           if (blk.hdr != b.hdr) begin
             fail($sformatf("header %p, expected %p", blk.hdr, b.hdr));
           end
+          if (b.hdr.count != '0) begin
+            pass_checks++;
+            if (blk.pass != b.pass) begin
+              fail($sformatf("pass %0d, expected %0d", blk.pass, b.pass));
+            end
+          end
           for (int j = 0; j < int'(b.hdr.count); j++) begin
             if (blk.main[j] != b.main[j] || blk.offs[j] != b.offs[j]) begin
               fail($sformatf("lane %0d holds %0d/%0d, expected %0d/%0d", j, blk.main[j], blk.offs[j],
@@ -188,6 +200,7 @@ module tb;
         held_main.delete();
         held_offs.delete();
         held_born.delete();
+        held_pass.delete();
         open          = 1'b0;
         tag           = 1'b0;
         first_pending = 1'b0;
@@ -204,6 +217,11 @@ module tb;
           next.main[j] = tsamp_t'($urandom);
           next.offs[j] = tsamp_t'($urandom);
         end
+        // The pass tag moves now and then, at any cycle of a gate
+        if ($urandom_range(0, 15) == 0) begin
+          pass = 2'($urandom);
+        end
+        next.pass = pass;
 
         if (!open) begin
           if (gap_left > 0 || gates_started >= GATES) begin
@@ -240,6 +258,7 @@ module tb;
             held_main.push_back(next.main[j]);
             held_offs.push_back(next.offs[j]);
             held_born.push_back(cycle);
+            held_pass.push_back(next.pass);
           end
           if (held_main.size() >= LANES) begin
             emit(1'b0);
@@ -258,6 +277,9 @@ module tb;
         fail($sformatf("no gate ended with %0d samples held", f));
       end
     end
+    if (pass_checks == 0) begin
+      fail("no pass tag checked");
+    end
     if (resets == 0) begin
       fail("no reset in mid-gate");
     end
@@ -268,7 +290,8 @@ module tb;
       fail($sformatf("latency near 4 samples a cycle is %0d and %0d, above 3", max_latency[2], max_latency[4]));
     end
 
-    $display("gates %0d, blocks %0d, resets in mid-gate %0d", gates_started, blocks_seen, resets);
+    $display("gates %0d, blocks %0d, resets in mid-gate %0d, pass tags checked %0d", gates_started,
+             blocks_seen, resets, pass_checks);
     for (int f = 0; f < LANES; f++) begin
       $display("gates ending with %0d samples held: %0d", f, flush_fill[f]);
     end
