@@ -401,13 +401,14 @@ module wgx_capture
   assign beat_ready = state_r == S_DRAIN && i_dma_rsp.ready;
 
   always_comb begin
-    o_dma_req        = '0;
-    o_dma_req.open   = state_r == S_OPEN;
-    o_dma_req.offset = offset_r;
-    o_dma_req.length = length_r;
-    o_dma_req.valid  = beat_valid && state_r == S_DRAIN;
-    o_dma_req.data   = beat_data;
-    o_dma_req.close  = state_r == S_CLOSE;
+    o_dma_req         = '0;
+    o_dma_req.open    = state_r == S_OPEN;
+    o_dma_req.offset  = offset_r;
+    o_dma_req.length  = length_r;
+    o_dma_req.valid   = beat_valid && state_r == S_DRAIN;
+    o_dma_req.data    = beat_data;
+    o_dma_req.close   = state_r == S_CLOSE && status_r != ST_ABORTED;
+    o_dma_req.discard = state_r == S_CLOSE && status_r == ST_ABORTED;
   end
 
   assign o_rsp.busy   = state_r != S_IDLE || done_r;

@@ -270,7 +270,8 @@ module tb;
         rst_n = 1'b1;
       end
       if (reset_until >= 0 && cycle > reset_until - RESET_CYCLES && cycle <= reset_until) begin
-        if (rsp.busy || rsp.done || dma_req.valid || dma_req.open || dma_req.close) begin
+        if (rsp.busy || rsp.done || dma_req.valid || dma_req.open || dma_req.close ||
+            dma_req.discard) begin
           fail($sformatf("unit not idle after the reset in cycle %0d", cycle));
         end
       end
@@ -348,8 +349,9 @@ module tb;
         region_open = 1'b1;
         calc        = 1'b1;
       end
-      if (rst_n && dma_req.close) begin
+      if (rst_n && (dma_req.close || dma_req.discard)) begin
         if (!region_open || closing) fail("close without an open region");
+        if (dma_req.close && dma_req.discard) fail("close and discard together");
         closing = 1'b1;
         done_at = cycle + DONE_DELAY;
       end
