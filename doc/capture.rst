@@ -209,10 +209,13 @@ Word  Content
 Limitations
 ===========
 
-The DMA has no way to drop beats that a client has handed over. Beats of an
-aborted drain that sit in the DMA's capture buffer are written as one short
-burst when the region closes, so an abort into a stalled port can write up
-to 32 beats after the abort. The interface asks that no new burst be issued.
+After an abort the unit ends its region with a discard instead of a close.
+The DMA then issues no new burst for the region and drops the beats in the
+capture buffer that no issued burst holds, so the bursts already issued
+complete and nothing more is written. The proof of dv/formal/dma was run
+before the discard existed and leaves it free; the unit test capture_scope
+checks only that the region ends with a discard after an abort, because its
+DMA stand-in does not drop beats.
 
 Timing
 ======
