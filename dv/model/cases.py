@@ -13,6 +13,7 @@ import script as scr
 from bench import CUSTOM_TARGET, Bench, DRAIN_CYCLES, RECORD_TIMEOUT
 
 TESTS = {}
+CHECKS = {}
 
 # Bits of each field that a register keeps
 FIELD_MASK = {
@@ -23,21 +24,34 @@ FIELD_MASK = {
     "SYNC_MARK": 0xFFFFFFFF, "SYNC_CTRL": 0x0000001F, "SYNC_WINDOW": 0xFFFFFFFF,
     "CHK_VERIFY": 0x0000FFFF, "CHK_SLIP": 0xFFFFFFFF, "CHK_LIMITS": 0x00FFFFFF,
     "CHK_LOCK_BITS": 0xFFFFFFFF, "EVENT_GAP": 0x0000001F, "USER_LEN": 0x00001FFF,
-    "HIST_MAP": 0x03FF000F, "CAP_LEVEL": 0x0001FFFF, "CAP_POSITION": 0xFFFFFFFF,
+    "DEFAULTS": 0x00000137,
 }
 for _i in range(10):
     FIELD_MASK[f"EQ_TAP{_i}"] = 0x3FF
 for _i in range(4):
     FIELD_MASK[f"TARGET_TAP{_i}"] = 0x3FF
 
+# Setup registers of the map and their reset values
+RESET_VALUES = {name: value for name, value in scr.SETUP_RESET.items() if name in FIELD_MASK}
+RESET_VALUES["DEFAULTS"] = 0x00000013
+
 READ_ONLY = ("ID", "VERSION", "STATUS", "DET_LATENCY", "QUEUE_STATUS", "RING_WR")
-UNMAPPED = (0x044, 0x0FC, 0x128, 0x12C, 0x198, 0x1A4, 0x1B0, 0x20C, 0x24C, 0x258, 0x3D0,
-            0x7FC)
+UNMAPPED = (0x044, 0x0FC, 0x128, 0x12C, 0x19C, 0x1A0, 0x1A4, 0x1A8, 0x1AC, 0x1B0, 0x20C,
+            0x24C, 0x258, 0x3D0, 0x7FC)
+STATUS_MASK = 0xDF
 
 
 def test(function):
     TESTS[function.__name__] = function
     return function
+
+
+def check(name):
+    """Post-run check of a test: function(gen_dir, run_dir) returns a list of errors."""
+    def register(function):
+        CHECKS[name] = function
+        return function
+    return register
 
 
 def finish(bench, build_dir):
@@ -60,13 +74,13 @@ def regs_reset(build_dir):
     s.rd("ID", 0x57475844)
     s.rd("VERSION", 0x00010000)
     s.rd("CONTROL", 0)
-    s.rd("STATUS", 0, 0xCF)
+    s.rd("STATUS", 0, STATUS_MASK)
     s.rd("IRQ_STATUS", 0)
     s.rd("IRQ_ENABLE", 0)
     s.rd("CHANNEL_ID", 0)
     s.rd("DET_LATENCY", 256)
     s.rd("QUEUE_STATUS", 0x200)
-    for name, value in scr.SETUP_RESET.items():
+    for name, value in RESET_VALUES.items():
         s.rd(name, value)
     for offset in range(0, 0x50, 4):
         if offset % 16 != 12:
@@ -84,8 +98,8 @@ def regs_reset(build_dir):
         s.rd(name, value & mask)
         s.wr(name, 0xFFFFFFFF)
         s.rd(name, mask)
-        s.wr(name, scr.SETUP_RESET[name])
-        s.rd(name, scr.SETUP_RESET[name])
+        s.wr(name, RESET_VALUES[name])
+        s.rd(name, RESET_VALUES[name])
     s.wr("CHANNEL_ID", 0xFFFFFFFE)
     s.rd("CHANNEL_ID", 2)
     s.wr("CHANNEL_ID", 0)
@@ -540,7 +554,7 @@ def window_words(client, base, size):
 
 @test
 def desc_errors(build_dir):
-    """Every validation rule, unsupported commands and a bus error on a record."""
+    """Every validation rule and cause, valid data commands ended by an abort, a bus error."""
     bench = Bench()
     s = bench.script
     s.timeout(300000)
@@ -551,6 +565,7 @@ def desc_errors(build_dir):
             s.wr(address, value)
     s.wr("IRQ_ENABLE", 0x4)
     m = scr.measure_words
+    commit = 1 << 13
     cases_list = [
         ("opcode 0", 0, [], 1),
         ("opcode 7", 7, [], 1),
@@ -563,49 +578,89 @@ def desc_errors(build_dir):
         ("average period 32767", "average", [3, 4 | (4 << 16), 0, 0, 0], 5),
         ("average periods 0", "average", [1, 0 | (4 << 16), 0, 0, 0], 6),
         ("average phases 3", "average", [1, 4 | (3 << 16), 0, 0, 0], 6),
-        ("scope pre + post", "scope", [0, 16384, 16385, 0, 0], 6),
+        ("average region 256 bytes short", "average", [1, 4 | (4 << 16), 0, 0, 0x2300], 7),
+        ("average region offset", "average", [1, 4 | (4 << 16), 0, 0x4000, 0x100], 7),
+        ("scope pre + post", "scope", [0, 16384, 16392, 0, 0], 6),
+        ("scope pre not a multiple of 8", "scope", [0, 12, 16, 0, 0], 6),
+        ("scope post 0", "scope", [0, 16, 0, 0, 0], 6),
+        ("scope post 4", "scope", [0, 16, 4, 0, 0], 6),
+        ("scope trigger 6", "scope", [0x60, 16, 16, 0, 0], 6),
+        ("scope trigger 7", "scope", [0x70, 16, 16, 0, 0], 6),
+        ("scope region too small", "scope", [0, 128, 128, 0x100, 0x100], 7),
+        ("scope region past window", "scope", [0, 64, 64, 0x3F00, 0x200], 7),
+        ("histo source 5", "histo", [5, 1, 0, 0, 0], 6),
+        ("histo source 7", "histo", [7, 1, 0, 0, 0], 6),
         ("histo gates 0", "histo", [0, 0, 0, 0, 0], 6),
+        ("histo length past window", "histo", [0, 1, 0, 0, 0x4100], 7),
+        ("histo region too small", "histo", [0, 1, 0, 0x3F00, 0x100], 7),
         ("stream offset 128", "stream", [1, 1, 0, 0x80, 0x100], 7),
         ("stream past window", "stream", [1, 1, 0, 0x3F00, 0x200], 7),
-        ("histo length past window", "histo", [0, 1, 0, 0, 0x4100], 7),
-        ("average region offset", "average", [1, 4 | (4 << 16), 0, 0x4000, 0x100], 7),
-        ("scope valid", "scope", [0x05, 1024, 1024, 0, 0], 0),
-        ("stream valid", "stream", [1, 2, 0, 0x100, 0x1000], 0),
-        ("histo valid", "histo", [3, 4, 0, 0, 0], 0),
-        ("average valid", "average", [1 | (1 << 4), 4 | (4 << 16), 0, 0, 0x1000], 0),
+        ("stream offset at the window end", "stream", [1, 1, 0, 0x4000, 0], 7),
+        ("scope commit_setup", "scope", [0, 16, 16, 0, 0], 8, 0, commit),
+        ("stream commit_setup", "stream", [1, 1, 0, 0, 0], 8, 0, commit),
+        ("histo commit_setup", "histo", [0, 1, 0, 0, 0], 8, 0, commit),
+        ("histo gates 0 and commit_setup", "histo", [0, 0, 0, 0, 0], 6, 0, commit),
     ]
     expected = []
     for k, entry in enumerate(cases_list):
         name, opcode, words, cause = entry[:4]
         channel_number = entry[4] if len(entry) > 4 else 0
+        flag = entry[5] if len(entry) > 5 else 0
         cookie = 0x500 + k
         s.comment(name)
-        s.push(scr.descriptor(opcode, words, channel_number=channel_number, cookie=cookie))
+        words = scr.descriptor(opcode, words, channel_number=channel_number, cookie=cookie)
+        words[0] |= flag
+        s.push(words)
         expected.append((opcode, cookie, cause))
     s.ring(len(expected), RECORD_TIMEOUT)
     for opcode, cookie, cause in expected:
-        status = "DESC_ERROR" if cause else "UNSUPPORTED"
-        bench.expect_plain(opcode, status, cookie, cause)
+        bench.expect_plain(opcode, "DESC_ERROR", cookie, cause)
     s.rd("IRQ_STATUS", 0x5, 0x5)
     s.irq(1)
 
+    s.comment("valid data commands at the region limits are armed, and an abort ends them")
+    s.wr("IRQ_STATUS", 0x3F)
+    s.push(scr.descriptor("scope", [0x05, 1024, 1024, 0x3000, 0x1000], cookie=0x560))
+    s.push(scr.descriptor("stream", [1, 2, 0, 0x3F00, 0x100], cookie=0x561))
+    s.push(scr.descriptor("histo", [3, 4, 0, 0x3C00, 0x400], cookie=0x562))
+    s.push(scr.descriptor("average", [1 | (1 << 4), 4 | (4 << 16), 0, 0x1C00, 0x2400],
+                          cookie=0x563))
+    s.idle(200)
+    s.rd("STATUS", 0xF, 0xF)
+    s.rd("QUEUE_STATUS", 0x200)
+    s.rd("RING_WR", len(expected))
+    bench.push_abort(0x564)
+    s.ring(len(expected) + 5, RECORD_TIMEOUT)
+    for opcode, cookie in (("average", 0x563), ("scope", 0x560), ("stream", 0x561),
+                           ("histo", 0x562)):
+        bench.expect_plain(opcode, "ABORTED", cookie)
+    bench.expect_plain("abort", "DONE", 0x564)
+    s.rd("STATUS", 0, 0xF)
+    s.rd("IRQ_STATUS", 0x1, 0x3F)
+
     s.comment("a channel that matches CHANNEL_ID passes")
+    count = len(expected) + 5
     s.wr("CHANNEL_ID", 1)
     s.push(scr.descriptor("scope", [0, 16, 16, 0, 0], channel_number=1, cookie=0x5F0))
     s.push(scr.descriptor("scope", [0, 16, 16, 0, 0], channel_number=0, cookie=0x5F1))
-    s.ring(len(expected) + 2, RECORD_TIMEOUT)
-    bench.expect_plain("scope", "UNSUPPORTED", 0x5F0)
-    bench.expect_plain("scope", "DESC_ERROR", 0x5F1, 2)
+    s.idle(100)
+    s.rd("STATUS", 0x2, 0xF)
+    bench.push_abort(0x5F4)
+    s.ring(count + 3, RECORD_TIMEOUT)
+    bench.expect_plain("scope", "ABORTED", 0x5F0)
+    bench.expect_plain("scope", "FLUSHED", 0x5F1)
+    bench.expect_plain("abort", "DONE", 0x5F4)
     s.wr("CHANNEL_ID", 0)
+    count += 3
 
     s.comment("an error response on a record sets BUS_ERROR and the ring goes on")
     s.wr("IRQ_STATUS", 0x3F)
     s.axi_error(0)
     s.push(scr.descriptor(9, cookie=0x5F2))
-    s.ring(len(expected) + 3, RECORD_TIMEOUT)
+    s.ring(count + 1, RECORD_TIMEOUT)
     s.rd("IRQ_STATUS", 0x8, 0x8)
     s.push(scr.descriptor(9, cookie=0x5F3))
-    s.ring(len(expected) + 4, RECORD_TIMEOUT)
+    s.ring(count + 2, RECORD_TIMEOUT)
     s.records += 1
     bench.expect_plain(9, "DESC_ERROR", 0x5F3, 1)
     return finish(bench, build_dir)
@@ -656,7 +711,7 @@ def reset_traffic(build_dir):
         s.rd("QUEUE_STATUS", 0x200)
         s.rd("RING_WR", 0)
         s.rd("CONTROL", 0)
-        s.rd("STATUS", 0, 0xCF)
+        s.rd("STATUS", 0, STATUS_MASK & ~0x10)
         s.rd("IRQ_STATUS", 0)
         s.rd("CHK_VERIFY", 64)
         s.rd("TR_STEP", 0x20000000)
@@ -798,7 +853,7 @@ def regs_random(build_dir):
     setup_names = list(FIELD_MASK)
 
     def fresh():
-        values = {name: scr.SETUP_RESET[name] for name in setup_names}
+        values = {name: RESET_VALUES[name] for name in setup_names}
         values.update({name: 0 for name in control})
         values.update({address: 0 for address in windows})
         return values
@@ -968,3 +1023,4 @@ def abort_ring_full(build_dir):
 
 # Tests kept in files of their own register here.
 import cases_path  # noqa: E402,F401
+import cases_data  # noqa: E402,F401

@@ -20,7 +20,7 @@ REG = {
     "TARGET_GAIN": 0x15C, "TARGET_TAP0": 0x160, "SYNC_MARK": 0x170,
     "SYNC_CTRL": 0x174, "SYNC_WINDOW": 0x178, "CHK_VERIFY": 0x180,
     "CHK_SLIP": 0x184, "CHK_LIMITS": 0x188, "CHK_LOCK_BITS": 0x18C,
-    "EVENT_GAP": 0x190, "USER_LEN": 0x194, "HIST_MAP": 0x1A0,
+    "EVENT_GAP": 0x190, "USER_LEN": 0x194, "DEFAULTS": 0x198, "HIST_MAP": 0x1A0,
     "CAP_LEVEL": 0x1A8, "CAP_POSITION": 0x1AC, "DMA_WINDOW0": 0x200,
     "RING_WR": 0x250, "RING_RD": 0x254, "COUNTER0": 0x300,
     "USER_PATTERN": 0x800,
@@ -180,6 +180,35 @@ class Script:
         self.add("end")
 
     # -----------------------------------------------------------------------
+    # Memory images
+    # -----------------------------------------------------------------------
+    def mem(self, address, words, name):
+        self.add("mem", hex_word(address), hex_word(words), name)
+
+    def memrange(self, address, words, name):
+        self.add("memrange", hex_word(address), hex_word(words), name)
+
+    def memtol(self, address, words, name, tolerance):
+        self.add("memtol", hex_word(address), hex_word(words), name, hex_word(tolerance))
+
+    def memslide(self, address, words, name, low, high):
+        self.add("memslide", hex_word(address), hex_word(words), name, hex_word(low),
+                 hex_word(high))
+
+    def recrange(self, number, word, low, high):
+        self.add("recrange", hex_word(number), hex_word(word), hex_word(low, 32),
+                 hex_word(high, 32))
+
+    def dump_memory(self, address, words, name):
+        self.add("dump", hex_word(address), hex_word(words), name)
+
+    def nowrite(self, address, length):
+        self.add("nowrite", hex_word(address), hex_word(length))
+
+    def forget(self, address, length):
+        self.add("forget", hex_word(address), hex_word(length))
+
+    # -----------------------------------------------------------------------
     # Composite steps
     # -----------------------------------------------------------------------
     def record_ring(self, slots=64, base=RING_BASE):
@@ -250,3 +279,22 @@ def write_case(build_dir, script, stimulus=None, notes=None):
         with open(os.path.join(build_dir, "model.txt"), "w") as handle:
             for key, value in notes.items():
                 handle.write(f"{key} {value}\n")
+
+
+def write_image(build_dir, name, values, masks=None):
+    """Words for mem, memtol or memrange, one line each: value and mask, or low and high."""
+    os.makedirs(build_dir, exist_ok=True)
+    with open(os.path.join(build_dir, name), "w") as handle:
+        for k, value in enumerate(values):
+            if masks is None:
+                handle.write(f"{int(value) & WORD_MASK:08x}\n")
+            else:
+                handle.write(f"{int(value) & WORD_MASK:08x} {int(masks[k]) & WORD_MASK:08x}\n")
+
+
+def read_image(path):
+    """Words of a dump, None where the testbench found nothing written."""
+    with open(path) as handle:
+        return [None if line.startswith("x") else int(line, 16)
+                for line in (raw.strip() for raw in handle) if line]
+

@@ -41,60 +41,37 @@ module tb;
   // -------------------------------------------------------------------------
   // Ports
   // -------------------------------------------------------------------------
-  logic                   sample_valid;
-  adc_t [      LANES-1:0] sample;
-  logic                   read_gate;
-  logic                   index;
+  logic                  sample_valid;
+  adc_t [     LANES-1:0] sample;
+  logic                  read_gate;
+  logic                  index;
 
-  logic                   axil_awvalid;
-  logic                   axil_awready;
-  logic [AXIL_ADDR_W-1:0] axil_awaddr;
-  logic                   axil_wvalid;
-  logic                   axil_wready;
-  logic [AXIL_DATA_W-1:0] axil_wdata;
-  logic                   axil_bvalid;
-  logic                   axil_bready;
-  logic [            1:0] axil_bresp;
-  logic                   axil_arvalid;
-  logic                   axil_arready;
-  logic [AXIL_ADDR_W-1:0] axil_araddr;
-  logic                   axil_rvalid;
-  logic                   axil_rready;
-  logic [AXIL_DATA_W-1:0] axil_rdata;
-  logic [            1:0] axil_rresp;
-
-  logic                   axi_awvalid;
-  logic                   axi_awready;
-  logic [ AXI_ADDR_W-1:0] axi_awaddr;
-  logic [            7:0] axi_awlen;
-  logic [            2:0] axi_awsize;
-  logic [            1:0] axi_awburst;
-  logic [            3:0] axi_awcache;
-  logic [            2:0] axi_awprot;
-  logic                   axi_wvalid;
-  logic                   axi_wready;
-  logic [ AXI_DATA_W-1:0] axi_wdata;
-  logic [ AXI_STRB_W-1:0] axi_wstrb;
-  logic                   axi_wlast;
-  logic                   axi_bvalid;
-  logic                   axi_bready;
-  logic [            1:0] axi_bresp;
-  logic                   irq;
+  logic                  axi_awvalid;
+  logic                  axi_awready;
+  logic [AXI_ADDR_W-1:0] axi_awaddr;
+  logic [           7:0] axi_awlen;
+  logic [           2:0] axi_awsize;
+  logic [           1:0] axi_awburst;
+  logic [           3:0] axi_awcache;
+  logic [           2:0] axi_awprot;
+  logic                  axi_wvalid;
+  logic                  axi_wready;
+  logic [AXI_DATA_W-1:0] axi_wdata;
+  logic [AXI_STRB_W-1:0] axi_wstrb;
+  logic                  axi_wlast;
+  logic                  axi_bvalid;
+  logic                  axi_bready;
+  logic [           1:0] axi_bresp;
+  logic                  irq;
 
   initial begin
     sample_valid = 1'b1;
     sample       = '0;
     read_gate    = 1'b0;
     index        = 1'b0;
-    axil_awvalid = 1'b0;
-    axil_awaddr  = '0;
-    axil_wvalid  = 1'b0;
-    axil_wdata   = '0;
-    axil_bready  = 1'b0;
-    axil_arvalid = 1'b0;
-    axil_araddr  = '0;
-    axil_rready  = 1'b0;
   end
+
+  wgx_axil_host host (.clk(clk));
 
   wgx_dsa dut (
       .i_clk         (clk),
@@ -103,25 +80,25 @@ module tb;
       .i_sample      (sample),
       .i_read_gate   (read_gate),
       .i_index       (index),
-      .i_axil_awvalid(axil_awvalid),
-      .o_axil_awready(axil_awready),
-      .i_axil_awaddr (axil_awaddr),
+      .i_axil_awvalid(host.awvalid),
+      .o_axil_awready(host.awready),
+      .i_axil_awaddr (host.awaddr),
       .i_axil_awprot (3'b000),
-      .i_axil_wvalid (axil_wvalid),
-      .o_axil_wready (axil_wready),
-      .i_axil_wdata  (axil_wdata),
+      .i_axil_wvalid (host.wvalid),
+      .o_axil_wready (host.wready),
+      .i_axil_wdata  (host.wdata),
       .i_axil_wstrb  (4'hF),
-      .o_axil_bvalid (axil_bvalid),
-      .i_axil_bready (axil_bready),
-      .o_axil_bresp  (axil_bresp),
-      .i_axil_arvalid(axil_arvalid),
-      .o_axil_arready(axil_arready),
-      .i_axil_araddr (axil_araddr),
+      .o_axil_bvalid (host.bvalid),
+      .i_axil_bready (host.bready),
+      .o_axil_bresp  (host.bresp),
+      .i_axil_arvalid(host.arvalid),
+      .o_axil_arready(host.arready),
+      .i_axil_araddr (host.araddr),
       .i_axil_arprot (3'b000),
-      .o_axil_rvalid (axil_rvalid),
-      .i_axil_rready (axil_rready),
-      .o_axil_rdata  (axil_rdata),
-      .o_axil_rresp  (axil_rresp),
+      .o_axil_rvalid (host.rvalid),
+      .i_axil_rready (host.rready),
+      .o_axil_rdata  (host.rdata),
+      .o_axil_rresp  (host.rresp),
       .o_axi_awvalid (axi_awvalid),
       .i_axi_awready (axi_awready),
       .o_axi_awaddr  (axi_awaddr),
@@ -173,16 +150,16 @@ module tb;
   always @(posedge clk) begin
     rst_n_seen <= rst_n;
     if (!rst_n && !rst_n_seen) begin
-      if (axil_awready || axil_wready || axil_arready) fail("AXI4-Lite READY high in reset");
-      if (axil_bvalid || axil_rvalid) fail("AXI4-Lite response valid in reset");
+      if (host.awready || host.wready || host.arready) fail("AXI4-Lite READY high in reset");
+      if (host.bvalid || host.rvalid) fail("AXI4-Lite response valid in reset");
       if (axi_bready) fail("AXI4 BREADY high in reset");
       if (irq) fail("o_irq high in reset");
     end else if (rst_n && rst_n_seen && !axi_bready) begin
       fail("AXI4 BREADY low out of reset");
     end
     if (rst_n_seen && rst_n && $isunknown(
-            {axil_awready, axil_wready, axil_arready, axil_bvalid,
-                                            axil_rvalid, axi_awvalid, axi_wvalid, axi_bready,
+            {host.awready, host.wready, host.arready, host.bvalid,
+                                            host.rvalid, axi_awvalid, axi_wvalid, axi_bready,
                                             irq}
         )) begin
       fail("control output unknown out of reset");
@@ -240,65 +217,17 @@ module tb;
   // -------------------------------------------------------------------------
   longint last_write_cycle;
 
-  // Write with AW and W in a random order and gap, and a random wait before
-  // BREADY, unless timed, where both are offered at once.
+  // A timed write offers AW, W and BREADY at once.
   task automatic axil_write(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
                             output logic [1:0] response, input bit timed = 1'b0);
-    bit address_done = 1'b0;
-    bit data_done = 1'b0;
-    int order = timed ? 0 : int'($urandom % 3);
-    int gap = timed ? 0 : int'($urandom % 3);
-    int wait_b = timed ? 0 : int'($urandom % 3);
-    int waited = 0;
-    bit address_sent = (order != 2);
-    bit data_sent = (order != 1);
-    axil_awaddr <= address;
-    axil_wdata  <= data;
-    if (address_sent) axil_awvalid <= 1'b1;
-    if (data_sent) axil_wvalid <= 1'b1;
-    while (!(address_done && data_done)) begin
-      @(posedge clk);
-      if (axil_awvalid && axil_awready) begin
-        address_done = 1'b1;
-        axil_awvalid <= 1'b0;
-        last_write_cycle = cycle;
-      end
-      if (axil_wvalid && axil_wready) begin
-        data_done = 1'b1;
-        axil_wvalid <= 1'b0;
-        last_write_cycle = cycle;
-      end
-      waited++;
-      if (waited >= gap && !address_sent) begin
-        address_sent = 1'b1;
-        axil_awvalid <= 1'b1;
-      end
-      if (waited >= gap && !data_sent) begin
-        data_sent = 1'b1;
-        axil_wvalid <= 1'b1;
-      end
-    end
-    repeat (wait_b) @(posedge clk);
-    axil_bready <= 1'b1;
-    do @(posedge clk); while (!axil_bvalid);
-    response = axil_bresp;
-    axil_bready <= 1'b0;
+    host.write(address, data, response, timed);
+    last_write_cycle = longint'(host.last_write_cycle);
     if (response == AXI_RESP_OKAY) windows_snoop(address, data);
   endtask
 
   task automatic axil_read(input logic [AXIL_ADDR_W-1:0] address, output logic [31:0] data,
                            output logic [1:0] response);
-    int wait_r = int'($urandom % 3);
-    axil_araddr  <= address;
-    axil_arvalid <= 1'b1;
-    do @(posedge clk); while (!axil_arready);
-    axil_arvalid <= 1'b0;
-    repeat (wait_r) @(posedge clk);
-    axil_rready <= 1'b1;
-    do @(posedge clk); while (!axil_rvalid);
-    data     = axil_rdata;
-    response = axil_rresp;
-    axil_rready <= 1'b0;
+    host.read(address, data, response);
   endtask
 
   task automatic host_write(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
@@ -402,9 +331,291 @@ module tb;
   endtask
 
   // -------------------------------------------------------------------------
+  // Memory images
+  // -------------------------------------------------------------------------
+  localparam int MISMATCH_LIMIT = 8;
+
+  string run_dir;
+
+  function automatic bit word_written(logic [AXI_ADDR_W-1:0] address);
+    return memory.exists(address[AXI_ADDR_W-1:4]);
+  endfunction
+
+  function automatic string word_text(logic [AXI_ADDR_W-1:0] address);
+    if (!word_written(address)) return "unwritten";
+    return $sformatf("%08h", mem_word(address));
+  endfunction
+
+  // Lines of FILE are "VALUE" or "VALUE MASK" (mem), "LOW HIGH" (memrange)
+  // or "VALUE" or "VALUE MASK" holding two signed 16-bit samples (memtol),
+  // where a half of MASK that is zero leaves its sample unjudged.
+  task automatic compare_image(input string kind, input logic [AXI_ADDR_W-1:0] base,
+                               input int words, input string file, input int tolerance,
+                               input bit quiet, output int differ);
+    int                     fd;
+    string                  line;
+    string                  path = {build_dir, "/", file};
+    int                     mismatches = 0;
+    int                     fields;
+    logic  [          31:0] first;
+    logic  [          31:0] second;
+    logic  [          31:0] seen;
+    logic  [AXI_ADDR_W-1:0] address;
+    bit                     bad;
+    differ = words;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("%s: cannot open %s", kind, path));
+      return;
+    end
+    for (int w = 0; w < words; w++) begin
+      line = "";
+      if ($fgets(line, fd) == 0) begin
+        fail($sformatf("%s: %s holds %0d words, %0d expected", kind, file, w, words));
+        break;
+      end
+      second = 32'hFFFF_FFFF;
+      fields = $sscanf(line, "%h %h", first, second);
+      if (fields == 0 || line.len() < 2) begin
+        fail($sformatf("%s: %s line %0d unreadable", kind, file, w + 1));
+        break;
+      end
+      address = base + AXI_ADDR_W'(4 * w);
+      seen    = mem_word(address);
+      bad     = !word_written(address);
+      case (kind)
+        "memrange": bad = bad || $signed(seen) < $signed(first) || $signed(seen) > $signed(second);
+        "memtol": begin
+          for (int half = 0; half < 2; half++) begin
+            int expected_sample = int'($signed(first[16*half+:16]));
+            int seen_sample = int'($signed(seen[16*half+:16]));
+            if (second[16*half+:16] != 0 && (seen_sample > expected_sample + tolerance ||
+                                             seen_sample < expected_sample - tolerance)) begin
+              bad = 1'b1;
+            end
+          end
+        end
+        default: bad = (bad && second != 0) || ((seen & second) !== (first & second));
+      endcase
+      if (bad) begin
+        mismatches++;
+        if (!quiet && mismatches <= MISMATCH_LIMIT) begin
+          if (kind == "memrange") begin
+            fail($sformatf(
+                 "%s: %010h (word %0d of %s) is %s, expected %08h to %08h",
+                 kind,
+                 address,
+                 w,
+                 file,
+                 word_text(
+                     address
+                 ),
+                 first,
+                 second
+                 ));
+          end else begin
+            fail($sformatf(
+                 "%s: %010h (word %0d of %s) is %s, expected %08h mask %08h",
+                 kind,
+                 address,
+                 w,
+                 file,
+                 word_text(
+                     address
+                 ),
+                 first,
+                 second
+                 ));
+          end
+        end
+      end
+    end
+    $fclose(fd);
+    differ = mismatches;
+    if (quiet) return;
+    if (mismatches > MISMATCH_LIMIT) begin
+      fail($sformatf("%s: %0d of %0d words of %s differ", kind, mismatches, words, file));
+    end
+    if (mismatches == 0) pass_check();
+    $display("tb: %s %010h %0d words against %s, %0d differ", kind, base, words, file, mismatches);
+  endtask
+
+  // FILE may list alternatives separated by commas. The memory must match
+  // one of them whole, and the closest one is reported when none does.
+  task automatic compare_choice(input string kind, input logic [AXI_ADDR_W-1:0] base,
+                                input int words, input string files, input int tolerance);
+    string choices[$];
+    string text = "";
+    int    best = -1;
+    int    best_differ = 0;
+    int    differ;
+    for (int i = 0; i < files.len(); i++) begin
+      if (files[i] == ",") begin
+        choices.push_back(text);
+        text = "";
+      end else begin
+        text = {text, files.substr(i, i)};
+      end
+    end
+    choices.push_back(text);
+    if (choices.size() == 1) begin
+      compare_image(kind, base, words, files, tolerance, 1'b0, differ);
+      return;
+    end
+    foreach (choices[c]) begin
+      compare_image(kind, base, words, choices[c], tolerance, 1'b1, differ);
+      $display("tb: %s %010h %0d words against %s, %0d differ", kind, base, words, choices[c],
+               differ);
+      if (best < 0 || differ < best_differ) begin
+        best = c;
+        best_differ = differ;
+      end
+    end
+    if (best_differ == 0) begin
+      pass_check();
+    end else begin
+      compare_image(kind, base, words, choices[best], tolerance, 1'b0, differ);
+    end
+  endtask
+
+  // FILE holds a longer run of expected words. The memory must equal the
+  // part of it that starts at probe cycle s (word 4s), for s from LOW to HIGH.
+  task automatic slide_image(input logic [AXI_ADDR_W-1:0] base, input int words, input string file,
+                             input int low, input int high);
+    int           fd;
+    string        line;
+    string        path = {build_dir, "/", file};
+    logic  [31:0] expected                      [$];
+    logic  [31:0] value;
+    int           found = -1;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("memslide: cannot open %s", path));
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0 || line.len() < 2) break;
+      void'($sscanf(line, "%h", value));
+      expected.push_back(value);
+    end
+    $fclose(fd);
+    for (int shift = 0; 4 * shift + words <= expected.size(); shift++) begin
+      bit same = 1'b1;
+      for (int w = 0; w < words && same; w++) begin
+        logic [AXI_ADDR_W-1:0] address = base + AXI_ADDR_W'(4 * w);
+        same = word_written(address) && mem_word(address) == expected[4*shift+w];
+      end
+      if (same) begin
+        found = shift;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("memslide: %010h %0d words match %s at no cycle", base, words, file));
+    end else if (found < low || found > high) begin
+      fail($sformatf(
+           "memslide: %010h %0d words match %s at cycle %0d, expected %0d to %0d",
+           base,
+           words,
+           file,
+           found,
+           low,
+           high
+           ));
+    end else begin
+      pass_check();
+    end
+    $display("tb: memslide %010h %0d words against %s: cycle %0d, expected %0d to %0d", base,
+             words, file, found, low, high);
+  endtask
+
+  // Unwritten words are dumped as xxxxxxxx.
+  task automatic dump_image(input logic [AXI_ADDR_W-1:0] base, input int words, input string file);
+    int    fd;
+    string path = {run_dir, "/", file};
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("dump: cannot write %s", path));
+      return;
+    end
+    for (int w = 0; w < words; w++) begin
+      logic [AXI_ADDR_W-1:0] address = base + AXI_ADDR_W'(4 * w);
+      if (word_written(address)) $fdisplay(fd, "%08h", mem_word(address));
+      else $fdisplay(fd, "xxxxxxxx");
+    end
+    $fclose(fd);
+    pass_check();
+    $display("tb: dump %010h %0d words into %s", base, words, path);
+  endtask
+
+  // Beat granularity, as every beat is written whole
+  task automatic check_nowrite(input logic [AXI_ADDR_W-1:0] base, input longint bytes);
+    int written = 0;
+    logic [AXI_ADDR_W-1:0] first_written = '0;
+    for (
+        logic [AXI_ADDR_W-1:0] a = {base[AXI_ADDR_W-1:4], 4'h0};
+        a < base + AXI_ADDR_W'(bytes);
+        a += 16
+    ) begin
+      if (word_written(a)) begin
+        if (written == 0) first_written = a;
+        written++;
+      end
+    end
+    if (written != 0) begin
+      fail($sformatf(
+           "nowrite: %0d beats written in %010h + %0h, the first at %010h",
+           written,
+           base,
+           bytes,
+           first_written
+           ));
+    end else begin
+      pass_check();
+    end
+  endtask
+
+  task automatic forget_range(input logic [AXI_ADDR_W-1:0] base, input longint bytes);
+    for (
+        logic [AXI_ADDR_W-1:0] a = {base[AXI_ADDR_W-1:4], 4'h0};
+        a < base + AXI_ADDR_W'(bytes);
+        a += 16
+    ) begin
+      if (memory.exists(a[AXI_ADDR_W-1:4])) begin
+        memory.delete(a[AXI_ADDR_W-1:4]);
+        beat_acked.delete(a[AXI_ADDR_W-1:4]);
+      end
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
   // Script
   // -------------------------------------------------------------------------
   logic [63:0] arg[SCRIPT_ARGS];
+
+  // ADDR N FILE [TOL]
+  function automatic int parse_file(string line, output logic [AXI_ADDR_W-1:0] address,
+                                    output int words, output string file, output int tolerance);
+    string        command;
+    logic  [63:0] first;
+    logic  [63:0] second;
+    logic  [63:0] third;
+    int           fields;
+    // The count $sscanf returns past the last field differs between
+    // simulators, so the fields are judged by what they hold.
+    first     = '0;
+    second    = '0;
+    third     = '0;
+    file      = "";
+    fields    = $sscanf(line, "%s %h %h %s %h", command, first, second, file, third);
+    address   = AXI_ADDR_W'(first);
+    words     = int'(second);
+    tolerance = int'(third);
+    return (fields != 0 && file.len() > 0) ? 4 : 0;
+  endfunction
 
   function automatic int parse(string line, output string command);
     return $sscanf(
@@ -606,6 +817,21 @@ module tb;
             pass_check();
           end
         end
+        "recrange": begin
+          logic [31:0] value = record_word(int'(arg[0]), int'(arg[1]));
+          if ($signed(value) < $signed(arg[2][31:0]) || $signed(value) > $signed(arg[3][31:0])) begin
+            fail($sformatf(
+                 "record %0d word %0d = %0d, expected %0d to %0d",
+                 arg[0],
+                 arg[1],
+                 value,
+                 arg[2][31:0],
+                 arg[3][31:0]
+                 ));
+          end else begin
+            pass_check();
+          end
+        end
         "cnt": check_counter(int'(arg[0]), int'(arg[1]), arg[2][CNT_W-1:0], arg[2][CNT_W-1:0]);
         "cntrange": check_counter(int'(arg[0]), int'(arg[1]), arg[2][CNT_W-1:0], arg[3][CNT_W-1:0]);
         "snr": check_snr(int'(arg[0]), longint'(arg[1]), longint'(arg[2]));
@@ -618,7 +844,44 @@ module tb;
         end
         "wr_line": write_at_line(longint'(arg[0]), AXIL_ADDR_W'(arg[1]), arg[2][31:0]);
         "print": $display("tb: %s", line.substr(6, line.len() - 2));
-        "dump": dump_state();
+        "dump": begin
+          logic  [AXI_ADDR_W-1:0] address;
+          int                     words;
+          string                  file;
+          int                     tolerance;
+          if (parse_file(line, address, words, file, tolerance) >= 4) begin
+            dump_image(address, words, file);
+          end else begin
+            dump_state();
+          end
+        end
+        "mem", "memrange", "memtol": begin
+          logic  [AXI_ADDR_W-1:0] address;
+          int                     words;
+          string                  file;
+          int                     tolerance;
+          if (parse_file(line, address, words, file, tolerance) < 4) begin
+            fail($sformatf("%s line %0d: %s needs ADDR N FILE", path, line_number, command));
+          end else begin
+            compare_choice(command, address, words, file, tolerance);
+          end
+        end
+        "memslide": begin
+          string        command_text;
+          string        file = "";
+          logic  [63:0] address = '0;
+          logic  [63:0] words = '0;
+          int           low = 0;
+          int           high = 0;
+          void'($sscanf(line, "%s %h %h %s %h %h", command_text, address, words, file, low, high));
+          if (file.len() == 0) begin
+            fail($sformatf("%s line %0d: memslide needs ADDR N FILE LOW HIGH", path, line_number));
+          end else begin
+            slide_image(AXI_ADDR_W'(address), int'(words), file, low, high);
+          end
+        end
+        "nowrite": check_nowrite(AXI_ADDR_W'(arg[0]), longint'(arg[1]));
+        "forget": forget_range(AXI_ADDR_W'(arg[0]), longint'(arg[1]));
         "show":
         $display(
             "tb: record %0d counter %0d = %0d, model %0d",
@@ -644,6 +907,7 @@ module tb;
     windows_reset();
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("build=%s", build_dir)) build_dir = ".";
+    if (!$value$plusargs("run=%s", run_dir)) run_dir = ".";
     $display("tb: test %s, files in %s", test_name, build_dir);
     repeat (4) @(posedge clk);
     apply_reset(8);
