@@ -77,7 +77,9 @@ Step T            Q4.28 unsigned          Clamped to 1.0 .. 3.0 samples
 Phase P, D        Q6.28 signed            Samples from the block start
 Integrator        Q4.28 signed            Added to nco_step
 mu                Q0.10                   Truncated candidate fraction
+Coefficient h_j   Q2.10, 13 bits          Generated table
 Sub-filter v_j    Q13.2, 16 bits          Rounded, saturated
+Sub-filter v_3    Q11.2, 14 bits          Saturated, as read by Horner
 Horner sum        Q15.4, 20 bits          Rounded to tsamp_t at the end
 MM lane error     23 bits                 y * yhat products
 Phase error probe lane sum / 256          Saturated to 16 bits
@@ -106,36 +108,78 @@ whenever no gate is open, so a new gate starts from nco_step alone.
 Interpolator
 ------------
 
-Each base sample b has four sub-filters v_j(b) = sum h_j[m] x[b - 3 + m] over
-eight samples, and the sample at b + mu is ((v_3 mu + v_2) mu + v_1) mu +
-v_0. The coefficients are Q2.9 and come from a least-squares fit over mu and
-over the readback band at 3.6 Gb/s with PW50/T = 2, weighted by the spectrum
-after an EPR4 equalizer. The script gen_timing_tables.py in scripts derives
-them. The sub-filters run two cycles ahead of the NCO and the Horner stages
-take three cycles after it.
+Each base sample b has four sub-filters v_j(b) = sum h_j[m] x[b - 5 + m]
+over twelve samples, and the sample at b + mu is ((v_3 mu + v_2) mu + v_1)
+mu + v_0. The sub-filters depend on the input samples only. They run in four
+stages (a copy of the samples per order, the tap products, sums of four
+taps, the total with rounding) and reach the NCO's block ahead of it, so
+only the sample select and the three Horner stages follow mu, and these take
+three cycles after the NCO.
 
-The table gives the interpolation error measured by the unit test, as a
-fraction of the signal energy after the stand-in EPR4 equalizer, against a
-band-limited reconstruction of the same samples.
+The first Horner stage takes v_3 at 14 bits and the top eight bits of mu.
+The twelve taps of h_3 sum to 2.54 in magnitude, so a 10-bit sample cannot
+drive v_3 beyond 14 bits, and the shorter mu costs less than 0.1 dB of
+interpolation error at 3.6 Gb/s. Both keep the stage that follows the NCO
+short.
 
-============ =================== ===================
-Rate         Fitted sub-filters  Cubic Lagrange
-============ =================== ===================
-3.6 Gb/s     -35.5 dB            -21.1 dB
-1.92 Gb/s    -44.8 dB            -36.4 dB
-============ =================== ===================
+The coefficients come from a weighted least-squares fit that the script
+gen_timing_tables.py in scripts performs, with the channel at PW50/T = 2. The
+error is weighted the way the EPR4 equalizer sees it. The T-instants sweep
+mu, so the error of a readback tone at f is a periodic function of mu, and
+its harmonic n lands at the T-frequency (f + n) T. There the equalizer
+weights it with the EPR4 response over the T-sampled readback, every image of
+the sample band folded in. The fit weights 3.6 Gb/s + 0.2 % ten times as much
+as 2.7 and 1.92 Gb/s. The fit is held exact at DC, and the rounding of the
+taps keeps it so: the taps of h_0 sum to one and those of h_1 to h_3 to
+zero, so a constant input leaves the interpolator unchanged at every mu and
+quarter.
 
-At 3.6 Gb/s the ADC is only 1.07 times faster than the bit rate, so the
-readback has power close to the sampling Nyquist frequency. Twelve taps or a
-fifth-order polynomial gain less than 3 dB there, so the design keeps eight
-taps and a cubic. The analog readback is itself aliased by the ADC at that
-rate, about -19 dB, which no interpolator removes.
+A fit that takes only the harmonic n = 0 and only the bit band, as the
+previous design did, puts the error of eight taps at -40 dB and of ten taps
+at -45 dB at 3.6 Gb/s + 0.2 %. Counted with every harmonic, they reach
+-36.5 dB and -40.1 dB, and twelve taps are needed for -42 dB. A model of the
+unit test's measurement agreed with the script within 0.5 dB, and the unit
+test measured -35.6 dB for the previous eight taps at 3.6 Gb/s.
+
+The table gives the EPR4-weighted interpolation error as a fraction of the
+equalized signal power. The unit test measures it against a band-limited
+reconstruction of the same noise-free samples, after the stand-in EPR4
+equalizer. The script's figures are those of its fit.
+
+============== =========== ========== ===============
+Rate           Unit test   Script     Cubic Lagrange
+============== =========== ========== ===============
+3.6 Gb/s +0.2% -42.8 dB    -42.6 dB   -21.2 dB
+3.6 Gb/s       -43.2 dB    -42.6 dB   -21.1 dB
+2.7 Gb/s       -33.2 dB    -33.7 dB   -26.1 dB
+1.92 Gb/s      -47.4 dB    -49.6 dB   -36.4 dB
+============== =========== ========== ===============
+
+The requirement of -42 dB is met at 3.6 Gb/s + 0.2 %, 3.6 Gb/s and
+1.92 Gb/s, and missed between about 2.3 and 3.5 Gb/s, by up to 9 dB near
+2.7 to 3.0 Gb/s. There the readback near the ADC Nyquist frequency, which no
+Farrow of up to sixteen taps interpolates, reaches T-frequencies where the
+EPR4 equalizer has gain, through the mu harmonics of its error. Sixteen taps
+still leave -34 dB at 2.7 Gb/s. The channel of the top-level tests, PW50/T = 2.5,
+has less power there, and the script puts the error at 2.7 Gb/s at -39 dB for
+it. The unit test reports the 2.7 Gb/s figure without failing on it.
+
+Offset Stream
+-------------
 
 The offset stream uses a second Horner bank at C_i + off, where off = (q / 4
 + phase_offset / 65536) * T is recomputed every cycle from the step of two
-cycles before, in two multiplies on the low and high bits of the fraction.
-Its base may lie two samples before and four samples after the block, which
-the sub-filter outputs of the neighbouring blocks cover.
+cycles before, in three multiplies on six-bit parts of the fraction. Its base
+may lie two samples before and eleven after the block start, which the
+sub-filter outputs of the neighbouring blocks cover.
+
+In a gate whose context has average set, q is i_avg_quarter, registered in
+every cycle. Otherwise it is offset_quarter of the gate's setup, taken at the
+gate start. The quarter travels beside the offset through the multiplies, the
+NCO and the Horner bank, and leaves as pass in the tvec_t of the T-samples it
+was applied to, nine cycles after it is presented at i_avg_quarter. The quarter
+may change in any cycle, also within a gate, and the offset samples of one
+tvec_t always share one quarter.
 
 Timing Error and Loop Filter
 ----------------------------
@@ -160,7 +204,8 @@ stability against the fixed loop latency, at or below its value at
 constant instead, and its wider loop at 1.92 to 2.3 Gb/s let the jitter
 alone pass 0.03 T. D is clipped to a quarter sample and the integrator to 2^-9 + 2^-12
 (0.22 %) of nco_step. Acquisition gains apply while the T-sample index is
-below acq_len, tracking gains after.
+below acq_len, tracking gains after. The switch is registered, so it follows
+the index one cycle late.
 
 ================================ ======
 Loop latency part                Cycles
@@ -204,28 +249,59 @@ goal = c - 0.5 T with c = sum(j |h_j|) / sum(|h_j|) and h_j = g0 + ... + gj.
 An asymmetric custom target gets the nearer of 0 and 0.5 T, and an all-zero
 target gets 0. A
 256-entry reciprocal table and a multiply form the ratio, and a 257-entry
-table gives the phase. For T of 1.5 samples and more the third harmonic of
-the 2T preamble lies below the ADC Nyquist frequency and bends the measured
-phase by up to 0.026 T, so a second table with that bias removed is used.
+table gives the phase in five cycles.
 
-The first phase e1 is loaded into the NCO through D when it is ready before
-the second window reaches the NCO. The second window gives e2. The drift is
-nu = (e2 - e1) / zps_spacing, or e2 / zps_spacing when e1 was loaded, formed
-with the reciprocal table. The integrator is preloaded with -nu * nco_step
-and, one cycle later, D takes -(e2 + nu * n) * T, where n counts T-samples
-from the centre of the second window to the cycle in which the new step
-takes effect. The count is estimated from the NCO index two blocks before
-the preload and the size of the last block with samples, so the drift is
-ready in the cycle of the preload. The loop then ignores the errors already in flight for twelve
+The 2T preamble is not a pure tone. Its third harmonic aliases onto the
+fundamental at T-spaced sampling and bends the measured phase by up to
+0.026 T at PW50/T = 2. A second table holds that bias against the measured
+phase, and a share of it in quarters is removed. The share follows nco_step,
+because the Farrow passes the harmonic only in part near the ADC Nyquist
+frequency. The script finds the share with the smallest worst error for each
+T from the top rate to 3 samples, on the preamble interpolated with the
+generated sub-filters, and writes the steps from which each quarter applies.
+The table below lists them.
+
+================ ============ ========================================
+Share removed    From T       Worst preamble phase error of the share
+================ ============ ========================================
+0                1.07         0.005 T
+1/4              1.41         0.012 T at T = 1.50
+1/2              1.51         0.009 T at T = 1.51
+3/4              1.61         0.004 T
+4/4              1.74         0.005 T
+================ ============ ========================================
+
+At T = 1.50 exactly (2.56 Gb/s) the mu of the T-instants repeats every two
+T-samples, so the interpolation error of the harmonic does not average out,
+which leaves 0.012 T. The previous design removed the whole bias from
+T = 1.5 on and none below, which with the present sub-filters leaves up to
+0.025 T at 2.56 Gb/s.
+
+The NCO runs on its step through both windows, which give e1 and e2. The
+drift is nu = (e2 - e1) / zps_spacing, with the difference wrapped to
++-0.5 T, formed with the reciprocal table. The previous design loaded e1 into
+the NCO when it was ready before the second window, and the harmonic bias of
+the two windows, taken at two unrelated phases, then entered the drift in
+full. Over the extrapolation to the check at 300 T, a bias difference of
+0.02 T becomes 0.04 T. With both windows on a free-running NCO the two phases
+differ only by the drift, and the bias nearly drops out of nu. The two
+changes together cleared the failing gate of the phase sweep at 2.56 Gb/s
+(see the measured figures).
+
+The integrator is preloaded with -nu * nco_step and, one cycle later, D takes
+-(e2 + nu * n) * T, where n counts T-samples from the centre of the second
+window to the cycle in which the new step takes effect. The count is
+estimated from the NCO index two blocks before the preload and the size of
+the last block with samples, so the drift is ready in the cycle of the
+preload. The loop then ignores the errors already in flight for twelve
 cycles and runs. zps_spacing must be at least zps_len, and zps_spacing times
 the largest frequency offset must stay below 0.5 T.
 
 Register Values
 ===============
 
-The table lists the values the unit test uses. The reset values of
-TR_GAIN and TR_ZPS differ from these, and the values below are proposed as
-new reset values.
+The design was tuned with the reset values, which the unit test uses. The
+table lists them.
 
 ============ ============ ==============================================
 Register     Value        Fields
@@ -235,14 +311,15 @@ TR_ACQ       0x00010100   acq_len 256, zps_enable 1
 TR_ZPS       0x06030008   zps_start 8, zps_len 48, zps_spacing 96
 ============ ============ ==============================================
 
-The later and longer windows of the old reset value end at T-sample 208, so
-the load lands near T-sample 320 at 3.6 Gb/s, after the point where the
-residual phase must be within 0.03 T. The new windows end at T-sample 152 and
-the load lands at T-sample 256 at 3.6 Gb/s and 205 at 1.92 Gb/s. The tracking
-gains were raised because the old ones left a residual frequency error of the
-zero-phase start uncorrected for more than 2,000 T. With the sampling phase
-set per target, kp_trk 6 in place of 7 keeps every gate of the unit test
-within 0.03 T at 1.92 Gb/s, where kp_trk 7 left one gate at 0.031 T.
+The windows end at T-sample 152, and the load lands at T-sample 263 at
+3.6 Gb/s and 204 at 1.92 Gb/s, before the first checked group at T-sample
+276. Later or longer windows would land the load after it at 3.6 Gb/s. The
+tracking gains hold a residual frequency error of the zero-phase start for
+about 100 T before the integrator takes it over. With the sampling phase set
+per target, kp_trk 6 in place of 7 keeps the jitter at 1.92 Gb/s within the
+limit. Longer acquisition (acq_len 512 or 768) changed no residual of the unit
+test by more than 0.002 T, and ki_acq 13 or kp_acq 5 made them worse, so
+acq_len stays at 256.
 
 Measured Figures
 ================
@@ -269,11 +346,12 @@ opens 24 bits in, and gates of about 1,550 T. The target is EPR4 except
 where stated, with a stand-in equalizer fitted to it at its sampling phase.
 Each of two stimulus seeds runs 1.92 and 3.6 Gb/s at -0.2 %, 0 and +0.2 %,
 and 2.56 and 3.0 Gb/s at opposite offsets of 0.2 %. One of the seeds leaves
-about 8 % of the cycles without samples. The test also requires the
-T-sample count to match the bit count within one, and no T-sample to be
-dropped or repeated after the zero-phase start. The table includes the six
-gates that come before the sweep, one of them on PR4, and four gates with a
-600-bit preamble after it.
+about 8 % of the cycles without samples. The test also requires the number
+of T-samples to match, within one, the number of the target's sampling
+instants inside the gate, and no T-sample to be dropped or repeated after the
+zero-phase start. The table includes the six gates that come before the
+sweep, one of them on PR4, four gates with a 600-bit preamble after it, and
+a noise-free average gate on PR4.
 
 The four long-preamble gates check the phase of the preamble T-samples from
 the end of the zero-phase start to six bits before the end of the preamble.
@@ -283,43 +361,151 @@ readback at the target's sampling instants.
 ============ ======= =============== ===============
 Rate         Gates   Residual max    Gates failed
 ============ ======= =============== ===============
-1.92 Gb/s    11      0.024 T         0
-2.56 Gb/s    2       0.028 T         0
-3.0 Gb/s     3       0.026 T         0
-3.6 Gb/s     10      0.028 T         0
+1.92 Gb/s    12      0.023 T         0
+2.56 Gb/s    2       0.020 T         0
+3.0 Gb/s     3       0.017 T         0
+3.6 Gb/s     10      0.033 T         1
 ============ ======= =============== ===============
 
 ================= ========= ================================
 Preamble gate     Target    Phase off the target's pattern
 ================= ========= ================================
-3.6 Gb/s          EPR4      0.010 T
-3.0 Gb/s          EPR4      0.004 T
-1.92 Gb/s         PR4       0.007 T
-3.6 Gb/s          PR4       0.017 T
+3.6 Gb/s          EPR4      0.012 T
+3.0 Gb/s          EPR4      0.002 T
+1.92 Gb/s         PR4       0.017 T
+3.6 Gb/s          PR4       0.018 T
 ================= ========= ================================
 
-Without the per-target goal the EPR4 preamble gates are 0.08 T off after the
-zero-phase start, and every EPR4 gate is near 0.5 T off in residual phase.
-
 The unit test timing_phase_sweep runs the same stimulus on two further
-seeds. The residual target is not met there, as the table shows.
+seeds. Every gate passes, as the table shows. Before the changes of the
+zero-phase start section, one gate at 2.56 Gb/s reached 0.035 T.
 
 ============ ================= ===================
 Rate         Worst residual    Gates above 0.03 T
 ============ ================= ===================
-1.92 Gb/s    0.030 T           0 of 11
-2.56 Gb/s    0.037 T           1 of 2
-3.0 Gb/s     0.018 T           0 of 3
-3.6 Gb/s     0.028 T           0 of 10
+1.92 Gb/s    0.025 T           0 of 12
+2.56 Gb/s    0.029 T           0 of 2
+3.0 Gb/s     0.014 T           0 of 3
+3.6 Gb/s     0.025 T           0 of 10
 ============ ================= ===================
 
-The failing gate lies within 100 T of the zero-phase start load, so the
-remaining error is the estimate of that start rather than the tracking loop.
-Two causes stay open. The frequency from two 48 T windows 96 T apart
-has a noise of about 7e-5 T per T-sample, which grows to 0.01 T rms by the
-first checked group. Near T = 1.5 samples (2.56 Gb/s) the preamble's third
-harmonic reaches the ADC Nyquist frequency, where neither phase table
-describes its bias.
+One gate of timing_loop, at 3.6 Gb/s + 0.2 %, reaches 0.033 T, and the
+test fails on it. The same design with taps that were not held exact at DC
+passed every gate of both tests, with 0.029 T at worst, so the margin is of
+the order of the noise. The error of that gate is the noise of the
+zero-phase start. Its drift came out 1e-4 T per T-sample low, which leaves
+0.023 T at the load, and the loop, whose bandwidth at 3.6 Gb/s is set by its
+twelve cycles of latency, lets the phase ramp on to 0.033 T over the next
+110 T before it turns. The drift from two 48 T windows 96 T apart has a
+noise of about 7e-5 T per T-sample at this SNR. For two windows that must end
+by T-sample 152, so that the load lands before the first checked group at
+3.6 Gb/s, this spacing and length give the smallest drift noise.
+
+The same stimulus on six further seeds (4 to 9) was run outside the test
+suite. The table compares the two designs on it. Neither meets the target in
+every gate, so the sweep of the unit tests shows the margin rather than a
+guarantee.
+
+============ ==================== ====================================
+Design       Gates above 0.03 T   Worst residual
+============ ==================== ====================================
+Previous     5 of 59              0.066 T (3.6 Gb/s, 0 %, with gaps)
+Present      4 of 59              0.072 T (3.6 Gb/s, 0 %, with gaps)
+============ ==================== ====================================
+
+Offset Stream and Pass
+----------------------
+
+In the average gate the testbench moves i_avg_quarter at random, every 8 to
+60 cycles, also outside average gates. Each offset T-sample is compared with
+the noise-free readback at its T-instant plus pass * T / 4 + phase_offset.
+The worst error must stay below 8 LSB, where a T-sample taken at a quarter
+other than its pass would be tens of LSB off, and the gate must show all
+four quarters. Outside average gates pass must equal offset_quarter. The
+table lists the result.
+
+================== ============== ============== =======================
+Gate               Quarters seen  RMS error      Worst error
+================== ============== ============== =======================
+Average, PR4       0 to 3         0.58 LSB       1.86 LSB
+================== ============== ============== =======================
+
+Loop Slips
+----------
+
+The top-level test ber_long runs 10^6 bits at 2.7 Gb/s, PW50/T = 2.5, EPR4
+and about 13 dB. With this design it makes 0.65 times the floating-point
+model's errors (710 against 1,085, SNR 13.30 dB against 13.03 dB), within
+the limit of 1.3, and one one-bit slip, so it still fails on SLIPS. The same
+test on the previous timing unit, run on the tree of that time, made 0.89
+times the model's errors with one slip in the same gate.
+
+The slip follows the zero-phase start of the 37th gate. Its two windows read
+a drift of 7.5e-4 T per T-sample on a channel without frequency offset,
+about 2.5 times the rms noise of the drift at this SNR. The integrator is
+preloaded with that error, and the tracking loop, whose integral path is
+slow, holds a phase error of a tenth of a T or more until it has learned it.
+Decision errors at 13 dB then take the loop over half a T about 800 bits
+into the gate. Slips in the unit test at low SNR show the same pattern. Each
+gate that slipped had a drift error of 5e-4 to 8e-4 T per T-sample, and the
+slips came 800 to 3,300 T into the gate.
+
+The following changes were measured in the unit test with the stand-in
+equalizer at 2.7 Gb/s, PW50/T = 2.5 and 10 dB, on 30 gates of 16,000 bits.
+None of them removes the slips, and the tracking gains were left as they
+are.
+
+================================== =========================================
+Change                             Gates with slips of 30
+================================== =========================================
+None (kp_trk 6, ki_trk 16)         3
+acq_len 768                        3
+acq_len 2048                       9
+ki_trk 15                          4
+================================== =========================================
+
+At 11 dB on 20 gates, kp_trk 7 with ki_trk 18 or 16 and kp_trk 8 with
+ki_trk 18 slipped in 1 to 5 gates, against none for kp_trk 6 and ki_trk 16,
+so a narrower tracking loop does not help either. On the same 20 gates at
+11 dB the eight-tap design slipped in one gate where the present design did
+not. A lower drift noise needs longer windows, which the residual phase
+target at 3.6 Gb/s does not allow at the reset values. The host can program
+longer windows for slow rates or low SNR.
+
+The top-level test snr_sweep_high also slips once, in its 12 dB gate at
+3.6 Gb/s, and reads 11.28 dB against the model's 12.11 dB there. Its slip
+was not traced.
+
+Synthesis
+---------
+
+The unit was synthesized alone at the slow corner of ASAP7 with the port
+budgets on a virtual clock. The table lists the netlist timing at the
+480 MHz clock for the two shares of the period that synthesis aims at.
+
+============ ============ ================================================
+Aim          Worst slack  Worst path
+============ ============ ================================================
+0.95         +36.6 ps     u_farrow.x_r to u_farrow.product_r (tap product)
+0.97         -21.6 ps     u_nco.o_base_hot to u_main.acc2_r (first Horner
+                          stage)
+============ ============ ================================================
+
+At 0.95 the netlist has 82,000 cells, 13,400 of them registers, and an area
+of 12,390 um2. At the default aim the slack of the deep multiply-add stages
+moved between -58 and +7 ps from one change of the RTL to the next, by the
+difference between the layout estimate that synthesis aims with and the
+netlist timing. The changes for 480 MHz are these:
+
+* a fourth sub-filter stage and a sample copy per order, with one tap
+  product per register,
+* the first Horner stage on a 14-bit cubic word and eight bits of mu,
+* the offset delay in three multiplies on six-bit parts of the fraction and
+  the period at 2^-14 samples,
+* the gain switch registered,
+* the zero-phase start products on the widths its estimates need.
+
+None of them adds a cycle to the loop.
 
 Other Figures
 -------------
@@ -328,3 +514,10 @@ A step forced into D reaches the T-samples after four cycles and returns
 to D three cycles after its block enters the slicer. With the repacker at
 its bound of three cycles and the equalizer at two, the loop latency is
 twelve cycles.
+
+The unit test reads signals inside the unit, because the ports do not show
+them: the NCO's valid, start, count, selects, mu, active and clamp flags for
+the T-instants, the zero-phase start's busy flag, the loop filter's lane sum,
+and D of a second copy of the unit, which it forces for the latency check.
+The residual phase at the ports will come from the capture unit's timing
+probe.

@@ -16,19 +16,31 @@ from pathlib import Path
 import numpy as np
 
 SAMPLE_RATE_GSPS = 3.84
-DESIGN_RATE_GBPS = 3.6
 PW50_BITS = 2.0
 
-TAPS = 8
-FIRST_TAP = -3
+# Design rates in Gb/s with their weights. The top rate is 3.6 Gb/s with a
+# frequency offset of +0.2 %, where the error is largest.
+DESIGN_RATES = ((3.6072, 10.0), (2.7, 1.0), (1.92, 1.0))
+REPORT_RATES = (3.6072, 3.6, 3.3, 3.0, 2.7, 2.4, 2.1, 1.92)
+
+TAPS = 12
+FIRST_TAP = -5
 ORDER = 4
-COEF_W = 12
-COEF_FRAC = 9
+COEF_W = 13
+COEF_FRAC = 10
+
+# Harmonics of the error in mu that are followed to their T-frequency
+HARMONICS = 4
+FREQ_POINTS = 600
+MU_POINTS = 64
 
 RECIP_ENTRIES = 256
 RECIP_W = 17
 ATAN_ENTRIES = 257
 ATAN_W = 17
+BIAS_W = 12
+STEP_FRAC = 28
+BLEND_STEPS = 4
 
 OUTPUT = Path("rtl/timing/wgx_timing_coef_pkg.sv")
 
@@ -36,71 +48,100 @@ OUTPUT = Path("rtl/timing/wgx_timing_coef_pkg.sv")
 # ---------------------------------------------------------------------------
 # Farrow sub-filters
 # ---------------------------------------------------------------------------
-def band_weight(freq, period):
-    """Readback power of random NRZ data, seen through an EPR4 equalizer."""
+def readback_power(freq, period):
+    """Power of random NRZ readback at freq cycles per sample, PW50/T fixed."""
     z = np.exp(-2j * np.pi * freq * period)
-    channel = np.exp(-2 * np.pi * PW50_BITS * period * freq) * np.abs(1 - z) ** 2
-    target = np.abs(1 + z - z ** 2 - z ** 3) ** 2
-    equalizer = target / np.maximum(channel, 1e-6 * channel.max())
-    in_band = freq < 0.5 / period + 0.02
-    return channel * equalizer * in_band + 1e-4 * channel
+    return np.exp(-2 * np.pi * PW50_BITS * period * np.abs(freq)) * np.abs(1 - z) ** 2
 
 
-def design_farrow(period):
-    """Least-squares fit of x(b + mu) = sum_j mu^j sum_m h[j][m] x[b + m]."""
-    freq = np.linspace(0.0005, 0.4995, 400)
-    mus = (np.arange(64) + 0.5) / 64
+def epr4_power(nu):
+    z = np.exp(-2j * np.pi * nu)
+    return np.abs(1 + z - z ** 2 - z ** 3) ** 2
+
+
+def equalizer_power(nu, period):
+    """EPR4 over the T-sampled readback, every image of the sample band folded in."""
+    folded = np.abs(nu - np.round(nu))
+    sampled = np.zeros_like(folded)
+    for image in range(-4, 5):
+        freq = (folded + image) / period
+        sampled += np.where(np.abs(freq) <= 0.5, readback_power(freq, period), 0.0)
+    return epr4_power(folded) / np.maximum(sampled, 1e-12)
+
+
+def error_terms(period):
+    """Rows, wanted values and weights of the EPR4-weighted error at one rate.
+
+    The T-instants sweep mu, so the error of a tone at f is a periodic
+    function of mu. Its harmonic n lands at T-frequency (f + n) * T, where
+    the equalizer weights it, so every harmonic is a row of its own. The
+    weights are normalized to the equalized signal power.
+    """
+    freq = (np.arange(FREQ_POINTS) + 0.5) / (2 * FREQ_POINTS)
+    mus = (np.arange(MU_POINTS) + 0.5) / MU_POINTS
     taps = np.arange(TAPS) + FIRST_TAP
+    phasor = np.exp(2j * np.pi * np.outer(freq, taps))
+    power = readback_power(freq, period)
+    signal = np.sum(power * equalizer_power(freq * period, period))
     rows, wanted, weights = [], [], []
-    for f, w in zip(freq, band_weight(freq, period)):
-        phasor = np.exp(2j * np.pi * f * taps)
-        for mu in mus:
-            rows.append(np.concatenate([mu ** j * phasor for j in range(ORDER)]))
-            wanted.append(np.exp(2j * np.pi * f * mu))
-            weights.append(w)
-    root = np.sqrt(np.array(weights))
-    a = np.array(rows) * root[:, None]
-    b = np.array(wanted) * root
-    a = np.vstack([a.real, a.imag])
-    b = np.concatenate([b.real, b.imag])
-    gram = a.T @ a
-    ridge = 1e-9 * np.trace(gram) / gram.shape[0]
-    h = np.linalg.solve(gram + ridge * np.eye(gram.shape[0]), a.T @ b)
+    for n in range(-HARMONICS, HARMONICS + 1):
+        tone = np.exp(-2j * np.pi * np.outer(freq + n, mus))
+        moments = np.stack([(mus ** j * tone).mean(axis=1) for j in range(ORDER)], axis=1)
+        rows.append((moments[:, :, None] * phasor[:, None, :]).reshape(FREQ_POINTS, ORDER * TAPS))
+        wanted.append(np.full(FREQ_POINTS, 1.0 if n == 0 else 0.0))
+        weights.append(power * equalizer_power((freq + n) * period, period) / signal)
+    return np.vstack(rows), np.concatenate(wanted), np.concatenate(weights)
+
+
+def design_farrow():
+    """Weighted least-squares fit of x(b + mu) = sum_j mu^j sum_m h[j][m] x[b + m].
+
+    The fit is held exact at DC: the taps of h[0] sum to one and those of
+    h[1] to h[3] to zero, so a constant input comes out unchanged at every mu.
+    """
+    gram = 0.0
+    right = 0.0
+    for rate, share in DESIGN_RATES:
+        a, b, w = error_terms(SAMPLE_RATE_GSPS / rate)
+        root = np.sqrt(share * w)
+        a = a * root[:, None]
+        b = b * root
+        a = np.vstack([a.real, a.imag])
+        b = np.concatenate([b.real, b.imag])
+        gram = gram + a.T @ a
+        right = right + a.T @ b
+    ridge = 1e-12 * np.trace(gram) / gram.shape[0]
+    size = ORDER * TAPS
+    sums = np.kron(np.eye(ORDER), np.ones(TAPS))
+    wanted = np.eye(ORDER)[0]
+    system = np.block([[gram + ridge * np.eye(size), sums.T],
+                       [sums, np.zeros((ORDER, ORDER))]])
+    h = np.linalg.solve(system, np.concatenate([right, wanted]))[:size]
     return h.reshape(ORDER, TAPS)
 
 
-def lagrange_farrow():
-    """Cubic Lagrange over x[b-1..b+2] in the same layout."""
-    h = np.zeros((ORDER, TAPS))
-    nodes = [-1, 0, 1, 2]
-    for i, node in enumerate(nodes):
-        poly = np.array([1.0])
-        for k, other in enumerate(nodes):
-            if k != i:
-                poly = np.polynomial.polynomial.polymul(poly, np.array([-other, 1.0]) / (node - other))
-        for j in range(len(poly)):
-            h[j, node - FIRST_TAP] += poly[j]
-    return h
-
-
-def error_ratio(h, period):
-    """Band-weighted interpolation error over signal power, mu uniform."""
-    freq = np.linspace(0.0005, 0.4995, 800)
-    mus = (np.arange(64) + 0.5) / 64
-    taps = np.arange(TAPS) + FIRST_TAP
-    weight = band_weight(freq, period)
-    error = 0.0
-    for f, w in zip(freq, weight):
-        phasor = np.exp(2j * np.pi * f * taps)
-        for mu in mus:
-            response = sum(mu ** j * np.dot(h[j], phasor) for j in range(ORDER))
-            error += w * abs(response - np.exp(2j * np.pi * f * mu)) ** 2
-    return error / (weight.sum() * len(mus))
+def error_db(h, period):
+    """EPR4-weighted interpolation error over the equalized signal power."""
+    a, b, w = error_terms(period)
+    return 10 * np.log10(np.sum(w * np.abs(a @ h.reshape(-1) - b) ** 2))
 
 
 def quantize(h):
+    """Rounded taps whose sums stay exact, 2^COEF_FRAC for h[0] and 0 else.
+
+    Where rounding moves a sum, the taps that rounding moved furthest the
+    other way take the difference, one LSB each.
+    """
     scale = 1 << COEF_FRAC
     q = np.rint(h * scale).astype(int)
+    for j in range(ORDER):
+        miss = (scale if j == 0 else 0) - int(q[j].sum())
+        step = 1 if miss > 0 else -1
+        while miss != 0:
+            lost = (h[j] * scale - q[j]) * step
+            m = int(np.argmax(lost))
+            q[j][m] += step
+            miss -= step
     limit = 1 << (COEF_W - 1)
     if np.any(q >= limit) or np.any(q < -limit):
         raise ValueError("Farrow coefficient out of range")
@@ -160,6 +201,70 @@ def atan_table(corrected):
     return np.rint(phase * (1 << 16)).astype(int)
 
 
+def bias_table():
+    """Harmonic bias in T, 2^16 per T, as the corrected less the plain phase."""
+    return atan_table(True) - atan_table(False)
+
+
+def preamble_phase_read(coef, period, start, tau):
+    """Phase the 1/(4T) sums read from Farrow T-samples of the 2T preamble.
+
+    The readback is sampled on the ADC grid and interpolated with the
+    quantized sub-filters at the bit centres plus tau T, so the third
+    harmonic reaches the sums the way the unit sees it.
+    """
+    pw50 = PW50_BITS * period
+    bits = np.array([1, 1, 0, 0] * 64, dtype=float)
+    nrz = 2.0 * bits - 1.0
+    step = np.zeros_like(nrz)
+    step[1:] = (nrz[1:] - nrz[:-1]) / 2.0
+    where = np.nonzero(step)[0]
+    edges = start + (where - 0.5) * period
+    grid = np.arange(int(len(bits) * period))
+    x = (step[where][None, :] / (1.0 + (2.0 * (grid[:, None] - edges[None, :]) / pw50) ** 2)).sum(axis=1)
+    k = np.arange(96, 144)
+    t = start + (k + tau) * period
+    base = np.floor(t).astype(int)
+    mu = t - base
+    v = [sum(x[base + FIRST_TAP + m] * coef[j][m] for m in range(TAPS)) for j in range(ORDER)]
+    y = ((v[3] * mu + v[2]) * mu + v[1]) * mu + v[0]
+    z = (y * np.exp(0.5j * np.pi * (k - k[0]))).sum()
+    return (45.0 - np.degrees(np.angle(z)) % 90.0) / 90.0
+
+
+def blend_steps(coef):
+    """Steps from which the bias correction is taken at 1/4, 2/4, 3/4 and 4/4.
+
+    The Farrow passes the harmonic only in part near the ADC Nyquist
+    frequency, so the share of the bias that the T-samples carry grows with
+    T. For each T of a grid from the top rate up, the share in quarters with
+    the smallest worst error over start phases and sampling phases is found,
+    and a quarter starts at the first T that wants it.
+    """
+    true, measured = preamble_phase_bias()
+    fastest = SAMPLE_RATE_GSPS / DESIGN_RATES[0][0]
+    periods = np.round(np.arange(np.ceil(fastest * 100) / 100, 3.0001, 0.01), 2)
+    best = []
+    worst = []
+    for period in periods:
+        reads = [(preamble_phase_read(coef, period, start, tau), tau)
+                 for start in np.linspace(0.0, 1.0, 6, endpoint=False)
+                 for tau in (-0.4, -0.2, 0.0, 0.2, 0.4)]
+        errors = []
+        for q in range(BLEND_STEPS + 1):
+            share = q / BLEND_STEPS
+            error = [abs((m + share * (np.interp(m, measured, true) - m) - tau + 0.5) % 1.0 - 0.5)
+                     for m, tau in reads]
+            errors.append(max(error))
+        best.append(int(np.argmin(errors)))
+        worst.append(min(errors))
+    steps = []
+    for q in range(1, BLEND_STEPS + 1):
+        first = next(i for i, b in enumerate(best) if b >= q)
+        steps.append(int(round(periods[first] * (1 << STEP_FRAC))))
+    return steps, float(max(worst))
+
+
 # ---------------------------------------------------------------------------
 # Output
 # ---------------------------------------------------------------------------
@@ -171,7 +276,7 @@ def sv_list(values, width, per_line=8, indent="    "):
     return ",\n".join(lines)
 
 
-def render(coef):
+def render(coef, steps):
     out = []
     out.append("// " + "-" * 75)
     out.append("// wgx_timing_coef_pkg.sv  Generated timing tables, see gen_timing_tables.py")
@@ -182,7 +287,8 @@ def render(coef):
     out.append("package wgx_timing_coef_pkg;")
     out.append("")
     out.append("  // " + "-" * 73)
-    out.append("  // Farrow sub-filters, tap m weights x[b - 3 + m], Q2.9")
+    out.append(f"  // Farrow sub-filters, tap m weights x[b - {-FIRST_TAP} + m], "
+               f"Q{COEF_W - COEF_FRAC - 1}.{COEF_FRAC}")
     out.append("  // " + "-" * 73)
     out.append(f"  localparam int FARROW_ORDER = {ORDER};")
     out.append(f"  localparam int FARROW_TAPS  = {TAPS};")
@@ -210,23 +316,42 @@ def render(coef):
         for i in range(0, RECIP_ENTRIES, 8)))
     out.append("  };")
     out.append("")
-    for name, corrected, title in (
-            ("ATAN_TABLE", False, "Arctangent of i / 256 in T, 2^16 per T"),
-            ("ATAN_TABLE_2T", True, "The same with the 2T preamble bias removed")):
-        out.append("  // " + "-" * 73)
-        out.append(f"  // {title}")
-        out.append("  // " + "-" * 73)
-        if not corrected:
-            out.append(f"  localparam int ATAN_ENTRIES = {ATAN_ENTRIES};")
-            out.append(f"  localparam int ATAN_W       = {ATAN_W};")
-            out.append("")
-        out.append(f"  localparam logic [ATAN_W-1:0] {name}[ATAN_ENTRIES] = '{{")
-        values = atan_table(corrected)
-        out.append(",\n".join(
-            "    " + ", ".join(f"{ATAN_W}'d{v}" for v in values[i:i + 8])
-            for i in range(0, ATAN_ENTRIES, 8)))
-        out.append("  };")
-        out.append("")
+    out.append("  // " + "-" * 73)
+    out.append("  // Arctangent of i / 256 in T, 2^16 per T")
+    out.append("  // " + "-" * 73)
+    out.append(f"  localparam int ATAN_ENTRIES = {ATAN_ENTRIES};")
+    out.append(f"  localparam int ATAN_W       = {ATAN_W};")
+    out.append("")
+    out.append("  localparam logic [ATAN_W-1:0] ATAN_TABLE[ATAN_ENTRIES] = '{")
+    values = atan_table(False)
+    out.append(",\n".join(
+        "    " + ", ".join(f"{ATAN_W}'d{v}" for v in values[i:i + 8])
+        for i in range(0, ATAN_ENTRIES, 8)))
+    out.append("  };")
+    out.append("")
+    out.append("  // " + "-" * 73)
+    out.append("  // Bias of the 2T preamble's third harmonic in T, 2^16 per T")
+    out.append("  // " + "-" * 73)
+    out.append(f"  localparam int BIAS_W = {BIAS_W};")
+    out.append("")
+    out.append("  localparam logic signed [BIAS_W-1:0] BIAS_TABLE[ATAN_ENTRIES] = '{")
+    values = bias_table()
+    if np.any(np.abs(values) >= 1 << (BIAS_W - 1)):
+        raise ValueError("bias out of range")
+    out.append(",\n".join(
+        "    " + ", ".join(f"{'-' if v < 0 else ''}{BIAS_W}'sd{abs(v)}" for v in values[i:i + 8])
+        for i in range(0, ATAN_ENTRIES, 8)))
+    out.append("  };")
+    out.append("")
+    out.append("  // " + "-" * 73)
+    out.append("  // Steps from which 1/4 to 4/4 of the bias is removed, Q4.28")
+    out.append("  // " + "-" * 73)
+    out.append(f"  localparam int BLEND_STEPS = {BLEND_STEPS};")
+    out.append("")
+    out.append("  localparam logic [31:0] BLEND_STEP[BLEND_STEPS] = '{")
+    out.append(",\n".join(f"    32'h{v:08X}" for v in steps))
+    out.append("  };")
+    out.append("")
     out.append("endpackage")
     return "\n".join(out) + "\n"
 
@@ -245,18 +370,17 @@ def main():
     parser.add_argument("--check", action="store_true")
     args = parser.parse_args()
 
-    period = SAMPLE_RATE_GSPS / DESIGN_RATE_GBPS
-    h = design_farrow(period)
-    coef = quantize(h)
+    coef = quantize(design_farrow())
     quantized = coef / (1 << COEF_FRAC)
-    lagrange = lagrange_farrow()
-    for rate in (3.6, 1.92):
-        t = SAMPLE_RATE_GSPS / rate
-        print(f"{rate:4.2f} Gb/s band-weighted design error: fitted "
-              f"{10 * np.log10(error_ratio(quantized, t)):6.1f} dB"
-              f"  cubic Lagrange {10 * np.log10(error_ratio(lagrange, t)):6.1f} dB")
+    for rate in REPORT_RATES:
+        print(f"{rate:6.4f} Gb/s EPR4-weighted interpolation error "
+              f"{error_db(quantized, SAMPLE_RATE_GSPS / rate):6.1f} dB")
 
-    text = house_format(render(coef))
+    steps, worst = blend_steps(quantized)
+    print("bias blend from T = " + ", ".join(f"{v / (1 << STEP_FRAC):.2f}" for v in steps)
+          + f" samples, worst preamble phase error {worst:.4f} T")
+
+    text = house_format(render(coef, steps))
     if args.check:
         if OUTPUT.read_text() != text:
             print(f"{OUTPUT} differs from the generator output")

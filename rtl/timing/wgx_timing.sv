@@ -6,16 +6,18 @@ module wgx_timing
   import wgx_pkg::*;
   import wgx_timing_coef_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  fvec_t         i_fe,
-    input  gate_ctx_t     i_ctx,
-    input  yblk_t         i_ted,
-    output tvec_t         o_tv,
-    output timing_probe_t o_probe
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  fvec_t               i_fe,
+    input  gate_ctx_t           i_ctx,
+    input  yblk_t               i_ted,
+    input  logic          [1:0] i_avg_quarter,
+    output tvec_t               o_tv,
+    output timing_probe_t       o_probe
 );
 
   localparam int V_W = 16;
+  localparam int CUBIC_W = 14;
   localparam int OWINDOW = 14;
   localparam int OSEL_W = 4;
   localparam int OLEAD = 2;
@@ -29,7 +31,8 @@ module wgx_timing
   localparam int WIDE_W = SUM_W + LOOP_SHIFT + 2 * RATE_SHIFT + 1;
   localparam int PE_DROP = 8;
   localparam int HORNER_LAT = 3;
-  localparam int OFFS_DROP = 10;
+  localparam int SUB_LAT = 4;
+  localparam int OFFS_DROP = 14;
   localparam int BLANK = 12;
   localparam int BLANK_W = 4;
 
@@ -84,7 +87,7 @@ module wgx_timing
     end
   end
 
-  // Base b of block h1 reads samples b - 3 to b + 4.
+  // Base b of block h1 reads samples b - FARROW_LEAD onwards.
   always_comb begin
     for (int i = 0; i < XWIN; i++) begin
       if (i < FARROW_LEAD) x_window[i] = h2_x_r[LANES-FARROW_LEAD+i];
@@ -108,6 +111,7 @@ module wgx_timing
   logic        [         7:0] zps_len_r;
   logic        [        11:0] zps_spacing_r;
   logic                       zps_enable_r;
+  logic                       average_r;
   logic        [         1:0] quarter_r;
   logic signed [        15:0] phase_offset_r;
   tgt_t        [TGT_TAPS-1:0] target_r;
@@ -124,6 +128,7 @@ module wgx_timing
       zps_len_r      <= '0;
       zps_spacing_r  <= '0;
       zps_enable_r   <= 1'b0;
+      average_r      <= 1'b0;
       quarter_r      <= '0;
       phase_offset_r <= '0;
       target_r       <= '0;
@@ -138,7 +143,8 @@ module wgx_timing
       zps_len_r      <= i_ctx.setup.zps_len;
       zps_spacing_r  <= i_ctx.setup.zps_spacing;
       zps_enable_r   <= i_ctx.setup.zps_enable;
-      quarter_r      <= i_ctx.average ? i_ctx.quarter : i_ctx.setup.offset_quarter;
+      average_r      <= i_ctx.average;
+      quarter_r      <= i_ctx.setup.offset_quarter;
       phase_offset_r <= i_ctx.setup.phase_offset;
       target_r       <= i_ctx.target;
     end
@@ -148,13 +154,14 @@ module wgx_timing
   // Sub-filters, ahead of the NCO
   // -------------------------------------------------------------------------
   logic [FARROW_ORDER-1:0][LANES-1:0][V_W-1:0] sub_v;
-  logic [             1:0]                     tag_valid_r;
-  logic [             1:0]                     tag_gate_r;
-  logic [             1:0]                     tag_start_r;
+  logic [     SUB_LAT-1:0]                     tag_valid_r;
+  logic [     SUB_LAT-1:0]                     tag_gate_r;
+  logic [     SUB_LAT-1:0]                     tag_start_r;
   logic                                        fresh;
 
   wgx_timing_farrow #(
-      .V_W(V_W)
+      .V_W    (V_W),
+      .CUBIC_W(CUBIC_W)
   ) u_farrow (
       .i_clk(i_clk),
       .i_x  (x_window),
@@ -167,13 +174,13 @@ module wgx_timing
       tag_gate_r  <= '0;
       tag_start_r <= '0;
     end else begin
-      tag_valid_r <= {tag_valid_r[0], a_valid_r};
-      tag_gate_r  <= {tag_gate_r[0], h1_gate_r};
-      tag_start_r <= {tag_start_r[0], h1_start_r};
+      tag_valid_r <= {tag_valid_r[SUB_LAT-2:0], a_valid_r};
+      tag_gate_r  <= {tag_gate_r[SUB_LAT-2:0], h1_gate_r};
+      tag_start_r <= {tag_start_r[SUB_LAT-2:0], h1_start_r};
     end
   end
 
-  assign fresh = tag_valid_r[1];
+  assign fresh = tag_valid_r[SUB_LAT-1];
 
   // The NCO handles block m - 1 in the cycle that block m's sub-filter
   // outputs arrive, so the offset bank can reach four bases past the block.
@@ -188,8 +195,8 @@ module wgx_timing
       block_gate_r  <= 1'b0;
       block_start_r <= 1'b0;
     end else if (fresh) begin
-      block_gate_r  <= tag_gate_r[1];
-      block_start_r <= tag_start_r[1];
+      block_gate_r  <= tag_gate_r[SUB_LAT-1];
+      block_start_r <= tag_start_r[SUB_LAT-1];
     end
   end
 
@@ -255,31 +262,58 @@ module wgx_timing
       .o_open      (nco_open)
   );
 
-  // Offset stream delay, (offset_quarter / 4 + phase_offset / 65536) * T
-  // The product is split on the fraction into two narrow multiplies and
+  // Offset stream delay, (quarter / 4 + phase_offset / 65536) * T
+  // The product is split on the fraction into three narrow multiplies and
   // summed a cycle later. The offset then follows the step two cycles
-  // behind, which the offset stream does not notice.
-  localparam int OFFS_LOW_W = 9;
-  localparam int OFFS_PROD_W = STEP_W - OFFS_DROP + 19;
+  // behind, which the offset stream does not notice. An average gate takes
+  // its quarter from i_avg_quarter, which may change in any cycle, so the
+  // quarter travels beside the offset down to the T-samples as their pass.
+  localparam int OFFS_PIECE_W = 6;
+  localparam int OFFS_PERIOD_W = STEP_W - OFFS_DROP + 1;
+  localparam int OFFS_PIECE_PROD_W = OFFS_PERIOD_W + OFFS_PIECE_W + 1;
+  localparam int OFFS_PROD_W = OFFS_PERIOD_W + 19;
+  localparam int PASS_LAT = 5 + HORNER_LAT;
 
-  logic signed [           17:0] offs_fraction_r;
-  logic signed [OFFS_PROD_W-1:0] offs_period;
-  logic signed [OFFS_PROD_W-1:0] offs_low_r;
-  logic signed [OFFS_PROD_W-1:0] offs_high_r;
-  logic signed [OFFS_PROD_W-1:0] offs_product;
+  logic        [                  1:0]      avg_quarter_r;
+  logic        [                  1:0]      offs_quarter;
+  logic signed [                 17:0]      offs_fraction_r;
+  logic        [         PASS_LAT-1:0][1:0] pass_r;
+  logic signed [    OFFS_PERIOD_W-1:0]      offs_period;
+  logic signed [OFFS_PIECE_PROD_W-1:0]      offs_low_r;
+  logic signed [OFFS_PIECE_PROD_W-1:0]      offs_mid_r;
+  logic signed [OFFS_PIECE_PROD_W-1:0]      offs_high_r;
+  logic signed [      OFFS_PROD_W-1:0]      offs_product;
 
   always_ff @(posedge i_clk) begin
-    offs_fraction_r <= $signed({2'b00, quarter_r, 14'd0}) + 18'(phase_offset_r);
+    if (!i_rst_n) avg_quarter_r <= '0;
+    else avg_quarter_r <= i_avg_quarter;
   end
 
-  assign offs_period = OFFS_PROD_W'($signed({1'b0, nco_period[STEP_W-1:OFFS_DROP]}));
+  assign offs_quarter = average_r ? avg_quarter_r : quarter_r;
 
   always_ff @(posedge i_clk) begin
-    offs_low_r  <= offs_period * $signed({1'b0, offs_fraction_r[OFFS_LOW_W-1:0]});
-    offs_high_r <= offs_period * OFFS_PROD_W'($signed(offs_fraction_r[17:OFFS_LOW_W]));
+    offs_fraction_r <= $signed({2'b00, offs_quarter, 14'd0}) + 18'(phase_offset_r);
   end
 
-  assign offs_product = (offs_high_r <<< OFFS_LOW_W) + offs_low_r;
+  // Quarter of offs_fraction_r, then of the products, the delay, the NCO
+  // multiples, the NCO selects and the three Horner stages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pass_r <= '0;
+    else pass_r <= {pass_r[PASS_LAT-2:0], offs_quarter};
+  end
+
+  // The period is taken to 2^-14 samples, which moves the offset by less
+  // than a ninth of a mu step.
+  assign offs_period = $signed({1'b0, nco_period[STEP_W-1:OFFS_DROP]});
+
+  always_ff @(posedge i_clk) begin
+    offs_low_r  <= offs_period * $signed({1'b0, offs_fraction_r[OFFS_PIECE_W-1:0]});
+    offs_mid_r  <= offs_period * $signed({1'b0, offs_fraction_r[2*OFFS_PIECE_W-1:OFFS_PIECE_W]});
+    offs_high_r <= offs_period * $signed(offs_fraction_r[17:2*OFFS_PIECE_W]);
+  end
+
+  assign offs_product = (OFFS_PROD_W'(offs_high_r) <<< (2 * OFFS_PIECE_W))
+                        + (OFFS_PROD_W'(offs_mid_r) <<< OFFS_PIECE_W) + OFFS_PROD_W'(offs_low_r);
 
   always_ff @(posedge i_clk) begin
     offs_delay_r <= PHASE_W'(offs_product >>> (16 - OFFS_DROP));
@@ -303,8 +337,9 @@ module wgx_timing
   end
 
   wgx_timing_horner #(
-      .V_W   (V_W),
-      .WINDOW(LANES)
+      .V_W    (V_W),
+      .CUBIC_W(CUBIC_W),
+      .WINDOW (LANES)
   ) u_main (
       .i_clk   (i_clk),
       .i_v     (v_this_r),
@@ -314,8 +349,9 @@ module wgx_timing
   );
 
   wgx_timing_horner #(
-      .V_W   (V_W),
-      .WINDOW(OWINDOW)
+      .V_W    (V_W),
+      .CUBIC_W(CUBIC_W),
+      .WINDOW (OWINDOW)
   ) u_offs (
       .i_clk   (i_clk),
       .i_v     (offs_window),
@@ -362,6 +398,7 @@ module wgx_timing
     o_tv.start = tv_start_r;
     o_tv.stop  = tv_stop_r;
     o_tv.count = tv_count_r;
+    o_tv.pass  = pass_r[PASS_LAT-1];
     for (int k = 0; k < LANES; k++) begin
       o_tv.main[k] = k < tv_count_r ? main_sample[k] : '0;
       o_tv.offs[k] = k < tv_count_r ? offs_sample[k] : '0;
@@ -427,7 +464,7 @@ module wgx_timing
   // Loop filter
   // -------------------------------------------------------------------------
   logic                      loop_on;
-  logic                      acquiring;
+  logic                      acquiring_r;
   logic                      rate_shift_r;
   logic        [BLANK_W-1:0] blank_r;
   logic        [        4:0] kp;
@@ -469,10 +506,17 @@ module wgx_timing
     else if (blank_r != '0) blank_r <= blank_r - 1'b1;
   end
 
-  assign loop_on   = nco_open && !zps_busy && blank_r == '0;
-  assign acquiring = nco_open && (zps_busy || nco_index_next < acq_len_r);
-  assign kp        = acquiring ? kp_acq_r : kp_trk_r;
-  assign ki        = acquiring ? ki_acq_r : ki_trk_r;
+  assign loop_on = nco_open && !zps_busy && blank_r == '0;
+
+  // The gain switch follows the index a cycle late, which keeps the index
+  // compare off the shifter paths.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) acquiring_r <= 1'b0;
+    else acquiring_r <= nco_open && (zps_busy || nco_index_next < acq_len_r);
+  end
+
+  assign kp = acquiring_r ? kp_acq_r : kp_trk_r;
+  assign ki = acquiring_r ? ki_acq_r : ki_trk_r;
 
   // Both gains scale by 2^(LOOP_SHIFT + r) and 2^(LOOP_SHIFT + 2r) before
   // the right shift by kp or ki. The rate shift is folded into one right
@@ -592,7 +636,7 @@ module wgx_timing
       o_probe <= '0;
     end else begin
       o_probe.valid     <= nco_open;
-      o_probe.acquiring <= acquiring;
+      o_probe.acquiring <= acquiring_r;
       if (error_scaled > SUM_W'(32767)) o_probe.phase_error <= 16'sd32767;
       else if (error_scaled < -SUM_W'(32768)) o_probe.phase_error <= -16'sd32768;
       else o_probe.phase_error <= 16'(error_scaled);

@@ -43,22 +43,26 @@ module wgx_timing_zps
   localparam int OFF_W = INDEX_W + 2;
   localparam int NU_W = 25;
   localparam int NU_MAX = (1 << (NU_W - 1)) - 1;
-  localparam int NU_FULL_W = NU_W + RECIP_W + 16;
+  localparam int SP_RECIP_W = 12;
+  localparam int NU_FULL_W = NU_W + SP_RECIP_W + 16;
   localparam logic signed [NU_FULL_W-1:0] NU_LIMIT = NU_FULL_W'(NU_MAX);
   localparam int NU_DIFF_W = W_W + 11;
-  localparam int NU_PROD_W = NU_DIFF_W + RECIP_W + 1;
-  localparam int NU_DROP = 12;
-  localparam int DRIFT_DROP = 17;
+  localparam int NU_PROD_W = NU_DIFF_W + SP_RECIP_W + 1;
+  localparam int NU_DROP = 12 - (RECIP_W - SP_RECIP_W);
+  localparam int NU_TRIM = 11;
+  localparam int NU_USE_W = NU_W - NU_TRIM;
+  localparam int DRIFT_DROP = 17 - NU_TRIM;
   localparam int HALF_W = INDEX_W + 3;
   localparam int SP_LZ_W = 4;
   localparam int IDX_W = $clog2(RECIP_ENTRIES);
   localparam int AHEAD = 3;
   localparam int EARLY = 2;
   localparam int WINDOWS = 2;
-  localparam int T_DROP = 12;
-  localparam int STEP_DROP = 8;
-  localparam int PHASE_PROD_W = W_W + STEP_W - T_DROP + 1;
-  localparam int PRELOAD_PROD_W = NU_W + STEP_W - STEP_DROP + 1;
+  localparam int LOAD_W = 13;
+  localparam int T_DROP = 18;
+  localparam int STEP_DROP = 16;
+  localparam int PHASE_PROD_W = LOAD_W + STEP_W - T_DROP + 1;
+  localparam int PRELOAD_PROD_W = NU_USE_W + STEP_W - STEP_DROP + 1;
   localparam int FLAG_STAGES = 2;
   localparam int TP_W = TGT_W + 2;
   localparam int TP_PROD_W = TP_W + 7;
@@ -69,11 +73,9 @@ module wgx_timing_zps
   localparam int TAN_NUM = 53;
   localparam int TAN_SHIFT = 7;
 
-  // From T = 1.5 samples the preamble's third harmonic lies below the ADC
-  // Nyquist frequency and bends the measured phase, see the phase tables.
-  localparam logic [STEP_W-1:0] HARMONIC_STEP = STEP_W'(32'h1800_0000);
   localparam int NU_FRAC = 32;
-  localparam int PRELOAD_DROP = NU_FRAC - STEP_DROP;
+  localparam int PRELOAD_DROP = NU_FRAC - NU_TRIM - STEP_DROP;
+  localparam int LOAD_LIFT = T_DROP - LOAD_W;
 
   typedef enum logic [2:0] {
     ZPS_IDLE,
@@ -102,22 +104,21 @@ module wgx_timing_zps
   logic        [               1:0]                         results_r;
   logic signed [           W_W-1:0]                         first_error_r;
   logic signed [           W_W-1:0]                         second_error_r;
-  logic                                                     first_load_r;
-  logic                                                     applied_r;
-  logic signed [  PHASE_PROD_W-1:0]                         first_product_r;
   logic signed [     NU_DIFF_W-1:0]                         difference_r;
   logic signed [     NU_PROD_W-1:0]                         nu_product_r;
-  logic signed [          NU_W-1:0]                         nu_r;
+  logic signed [      NU_USE_W-1:0]                         nu_r;
+  logic signed [          NU_W-1:0]                         nu_full;
   logic signed [PRELOAD_PROD_W-1:0]                         preload_product_r;
   logic signed [        HALF_W-1:0]                         elapsed_half_r;
   logic        [       COUNT_W-1:0]                         block_count_r;
-  logic signed [           W_W-1:0]                         load_error_r;
+  logic        [ STEP_W-T_DROP-1:0]                         period_r;
+  logic signed [        LOAD_W-1:0]                         load_error_r;
   logic signed [  PHASE_PROD_W-1:0]                         load_product_r;
   logic        [         OFF_W-1:0]                         window_start_r    [WINDOWS];
   logic        [       SP_LZ_W-1:0]                         sp_lead_r;
-  logic        [       RECIP_W-1:0]                         sp_recip_r;
+  logic        [    SP_RECIP_W-1:0]                         sp_recip_r;
   logic signed [        HALF_W-1:0]                         half_base_r;
-  logic                                                     harmonic_r;
+  logic        [               2:0]                         blend_r;
   logic signed [          TP_W-1:0]                         target_i_r;
   logic signed [          TP_W-1:0]                         target_q_r;
   logic        [          TP_W-1:0]                         target_min_r;
@@ -141,7 +142,6 @@ module wgx_timing_zps
   logic        [              11:0]                         sp_norm;
   logic signed [     NU_FULL_W-1:0]                         nu_shifted;
   logic signed [           W_W-1:0]                         difference;
-  logic                                                     first_due;
 
   // -------------------------------------------------------------------------
   // Per-gate constants
@@ -157,10 +157,11 @@ module wgx_timing_zps
   always_ff @(posedge i_clk) begin
     window_start_r[0] <= OFF_W'(i_first);
     window_start_r[1] <= OFF_W'(i_first) + OFF_W'(i_spacing);
-    half_base_r       <= HALF_W'(1) - HALF_W'(i_length) - HALF_W'({window_start_r[1], 1'b0});
-    sp_lead_r         <= sp_lead;
-    sp_recip_r        <= RECIP_TABLE[sp_norm[10-:IDX_W]];
-    harmonic_r        <= i_step >= HARMONIC_STEP;
+    half_base_r <= HALF_W'(1) - HALF_W'(i_length) - HALF_W'({window_start_r[1], 1'b0});
+    sp_lead_r <= sp_lead;
+    sp_recip_r <= RECIP_TABLE[sp_norm[10-:IDX_W]][RECIP_W-1-:SP_RECIP_W];
+    blend_r           <= 3'(i_step >= BLEND_STEP[0]) + 3'(i_step >= BLEND_STEP[1])
+                         + 3'(i_step >= BLEND_STEP[2]) + 3'(i_step >= BLEND_STEP[3]);
   end
 
   // -------------------------------------------------------------------------
@@ -293,50 +294,44 @@ module wgx_timing_zps
       .IQ_W(IQ_W),
       .E_W (E_W)
   ) u_angle (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (angle_go && state_r == ZPS_MEASURE),
-      .i_correct(harmonic_r),
-      .i_half   (half_r),
-      .i_i      (issue_real),
-      .i_q      (issue_imag),
-      .o_valid  (angle_valid),
-      .o_error  (angle_error)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(angle_go && state_r == ZPS_MEASURE),
+      .i_blend(blend_r),
+      .i_half (half_r),
+      .i_i    (issue_real),
+      .i_q    (issue_imag),
+      .o_valid(angle_valid),
+      .o_error(angle_error)
   );
 
   // -------------------------------------------------------------------------
   // Sequence
   // -------------------------------------------------------------------------
-  // The first phase is loaded only if it lands before the second window
-  // reaches the NCO.
-  assign first_due = state_r == ZPS_MEASURE && first_load_r
-                     && INDEX_W'(i_nco_index + LANES) <= INDEX_W'(window_start_r[1]);
-
+  // The NCO runs free over both windows, so the harmonic bias, which
+  // follows the sampling phase, is nearly the same in both and drops out of
+  // the drift. Loading the first phase between the windows let the bias of
+  // two different phases reach the drift instead.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       state_r        <= (i_rst_n && i_enable && i_length != '0) ? ZPS_MEASURE : ZPS_DONE;
       results_r      <= '0;
-      first_load_r   <= 1'b0;
-      applied_r      <= 1'b0;
       first_error_r  <= '0;
       second_error_r <= '0;
     end else if (!i_gate) begin
       state_r <= ZPS_IDLE;
     end else begin
-      first_load_r <= 1'b0;
       case (state_r)
         ZPS_MEASURE: begin
           if (angle_valid) begin
             results_r <= results_r + 1'b1;
             if (results_r == 2'd0) begin
               first_error_r <= W_W'(angle_error);
-              first_load_r  <= 1'b1;
             end else begin
               second_error_r <= W_W'(angle_error);
               state_r        <= ZPS_NU_PRODUCT;
             end
           end
-          if (first_due) applied_r <= 1'b1;
         end
         ZPS_NU_PRODUCT:  state_r <= ZPS_NU;
         ZPS_NU:          state_r <= ZPS_EXTRAPOLATE;
@@ -355,20 +350,27 @@ module wgx_timing_zps
   // shifted up by the spacing's leading zeros, so the product with the
   // reciprocal needs a fixed shift only. Each stage runs every cycle on
   // inputs that hold still while the sequence waits on it.
-  assign difference = W_W'(angle_error) - (applied_r ? W_W'(0) : first_error_r);
+  // The products take the period to 2^-10 samples, the step to 2^-12, the
+  // load error to 2^-13 T, the drift to 2^-21 T per T-sample and the
+  // reciprocal to 12 bits, all well below what the phase and drift
+  // estimates resolve, which keeps the multiplies short.
+  always_ff @(posedge i_clk) begin
+    period_r <= i_period[STEP_W-1:T_DROP];
+  end
+
+  assign difference = W_W'(angle_error) - first_error_r;
   assign nu_shifted = NU_FULL_W'(nu_product_r >>> NU_DROP);
 
+  always_comb begin
+    if (nu_shifted > NU_LIMIT) nu_full = NU_W'(NU_MAX);
+    else if (nu_shifted < -NU_LIMIT) nu_full = -NU_W'(NU_MAX);
+    else nu_full = NU_W'(nu_shifted);
+  end
+
   always_ff @(posedge i_clk) begin
-    first_product_r <= PHASE_PROD_W'($signed(
-        angle_error[W_W-1:0]
-    )) * $signed(
-        {1'b0, i_period[STEP_W-1:T_DROP]}
-    );
     difference_r <= NU_DIFF_W'(difference) <<< sp_lead_r;
     nu_product_r <= NU_PROD_W'(difference_r) * $signed({1'b0, sp_recip_r});
-    if (nu_shifted > NU_LIMIT) nu_r <= NU_W'(NU_MAX);
-    else if (nu_shifted < -NU_LIMIT) nu_r <= -NU_W'(NU_MAX);
-    else nu_r <= NU_W'(nu_shifted);
+    nu_r <= NU_USE_W'(nu_full >>> NU_TRIM);
   end
 
   // The drift runs to the cycle in which the new step takes effect, AHEAD
@@ -388,22 +390,17 @@ module wgx_timing_zps
                         + HALF_W'(2 * (AHEAD + EARLY)) * HALF_W'(block_count_r) + half_base_r;
     end
     preload_product_r <= PRELOAD_PROD_W'(nu_r) * $signed({1'b0, i_step[STEP_W-1:STEP_DROP]});
-    load_error_r <= W_W'(((NU_W + HALF_W)'(nu_r) * (NU_W + HALF_W)'(elapsed_half_r)
-                          + ((NU_W + HALF_W)'(second_error_r) <<< DRIFT_DROP)) >>> DRIFT_DROP);
-    load_product_r <= PHASE_PROD_W'(load_error_r) * $signed({1'b0, i_period[STEP_W-1:T_DROP]});
+    load_error_r <= LOAD_W'(((NU_USE_W + HALF_W)'(nu_r) * (NU_USE_W + HALF_W)'(elapsed_half_r)
+                             + ((NU_USE_W + HALF_W)'(second_error_r) <<< DRIFT_DROP))
+                            >>> (DRIFT_DROP + W_W - LOAD_W));
+    load_product_r <= PHASE_PROD_W'(load_error_r) * $signed({1'b0, period_r});
   end
 
   always_comb begin
-    o_load         = 1'b0;
-    o_load_late    = PHASE_W'(load_product_r >>> (W_W - T_DROP));
+    o_load         = state_r == ZPS_LOAD;
+    o_load_late    = PHASE_W'(load_product_r) <<< LOAD_LIFT;
     o_preload      = state_r == ZPS_PRELOAD;
     o_preload_late = STEP_W'(preload_product_r >>> PRELOAD_DROP);
-    if (first_due) begin
-      o_load      = 1'b1;
-      o_load_late = PHASE_W'(first_product_r >>> (W_W - T_DROP));
-    end else if (state_r == ZPS_LOAD) begin
-      o_load = 1'b1;
-    end
   end
 
   assign o_busy = state_r != ZPS_DONE && state_r != ZPS_IDLE;

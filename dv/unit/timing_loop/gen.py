@@ -43,6 +43,8 @@ MODE_R1 = 4
 MODE_LATENCY = 8
 MODE_RESET = 16
 MODE_PREAMBLE = 32
+MODE_AVERAGE = 64
+MODE_REPORT = 128
 
 TARGETS = {
     "pr4": (TARGET_GAIN, 0, -TARGET_GAIN, 0),
@@ -247,6 +249,19 @@ def main():
     for rate, target in ((3.6, "epr4"), (3.0, "epr4"), (1.92, "pr4"), (3.6, "pr4")):
         stream.gate(rng, rate, 0.001, 600, MODE_LOOP | MODE_PREAMBLE, default_settings(),
                     target=target, preamble_bits=2 * PREAMBLE_BITS)
+
+    # Later gates draw from a stream of their own, so the gates above keep
+    # their noise. The interpolation error is held to -42 dB at the top rate,
+    # 3.6 Gb/s + 0.2 %, as at 3.6 and 1.92 Gb/s above, and 2.7 Gb/s is
+    # measured and reported. An average gate takes its quarter from the
+    # testbench, which moves it at random, and without noise a T-sample off
+    # its pass stands out.
+    later = np.random.default_rng(SEED + 1)
+    stream.gate(later, 3.6, 0.002, 1200, MODE_INTERP, open_loop, noise=0.0)
+    stream.gate(later, 2.7, 0.0, 1200, MODE_INTERP | MODE_REPORT, open_loop, noise=0.0,
+                step_scale=1.003)
+    stream.gate(later, 1.92, 0.001, 1500, MODE_LOOP | MODE_AVERAGE,
+                default_settings(quarter=2, phase_offset=3000), noise=0.0, target="pr4")
     stream.idle(60)
 
     # The channel scales with T, so one equalizer per target serves every rate.
