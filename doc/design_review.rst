@@ -55,8 +55,9 @@ in this repository.
        4,096 allowed in flops.
      - High
      - Stream FIFO of 128 beats in SRAM.
-     - dma_random drives the 128-beat stream FIFO. The streaming test waits
-       for the stream unit, which is not in this build
+     - tb.stream_behind_capture (bits and errors at 3.6 Gb/s behind a
+       capture drain, port ready on 60 % of cycles, every bit compared);
+       dma_random
    * - R5
      - Average of PRBS11 on 4,096-bit gates at 3.6 Gb/s: positions 1,617 to
        1,689 passed before the sync report on the undelayed stream, and the
@@ -65,13 +66,15 @@ in this repository.
      - The averager takes the offset stream from the alignment line, aligned
        with the sync decision. SYNC_FAIL and NO_PROGRESS end a useless
        average.
-     - not yet written (averager not in this build)
+     - tb.average_prbs11 (every position summed exactly, DONE);
+       tb.average_no_progress; tb.average_sync_fail; averager_ends
    * - R6
      - Lorentzian with PW50 = 1.5T and the peak T/8 off the sub-phase grid:
        largest sample and linear crossing give PW50/T 4.1 % high.
      - High
      - Parabolic peak through three points and cubic crossings by bisection.
-     - not yet written (averager not in this build)
+     - tb.pw50_low_15 to tb.pw50_high_30 (densities 1.5 to 3.0 at 1.92 and
+       3.6 Gb/s); tb.pw50_off_grid (peak T/8 off the grid); averager_calc
    * - R7
      - Scope on the ADC probe with an error-event trigger: the samples that
        caused the error were outside the captured window by a rate-dependent
@@ -79,22 +82,28 @@ in this repository.
      - Medium
      - Trigger point moved back by the probe-to-trigger latency, gate edges
        taken from the probe stream's own flags.
-     - not yet written (capture not in this build)
+     - tb.scope_adc_triggers (sync, error-event and position triggers on
+       the ADC probe); tb.scope_path_probes (interpolated probe);
+       capture_latency; capture_scope
    * - R8
      - At 3.6 Gb/s +0.2 % with the phase loaded from one zero-phase window
        and a 12-cycle loop, about 10 % of T remained at 300 T.
      - High
      - Second zero-phase window reloads the phase extrapolated with the
        measured frequency, which also preloads the integrator.
-     - timing_loop (passes at 1.92 and 3.6 Gb/s); timing_phase_sweep fails at
-       2.56 Gb/s with 0.035 T and is a known issue
+     - tb.timing_low_slow, timing_low_fast, timing_high_slow and
+       timing_high_fast at the ports through the timing probe (worst
+       0.014 T); timing_phase_sweep (worst 0.029 T at 2.56 Gb/s);
+       timing_loop fails in 1 of 27 gates with 0.033 T at 3.6 Gb/s +0.2 %
+       and is a known issue
    * - R9
      - Lane sum, gain, 32-bit integrator add and clamp in one stage took
        about 3.0 ns against 2.083 ns.
      - Medium
      - Loop filter register holds the proportional term, the integrator
        follows a cycle later. Latency counted on the proportional path.
-     - timing_loop (loop latency 12 cycles); make synth (timing unit)
+     - timing_loop (loop latency 12 cycles); make synth (timing unit meets
+       480 MHz only with the synthesis aim lowered, see the README)
    * - R10
      - The user pattern locked only at position 0, so after an error burst
        the checker stayed unlocked for the rest of the gate, and an
@@ -112,6 +121,19 @@ in this repository.
        commit.
      - cmdq_csr; tb.setup_commit
 
+Review of the Data Engines
+==========================
+
+The plan for the averager, capture, stream, histograms and the four-engine
+dispatcher was reviewed in the same way before those units were built. The
+table lists its findings. Rows S1 to S6 were found in the first plan of the
+interpolator and the command set, and rows R12 to R17 in the plan of the
+engines themselves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
    * - Id
      - Failing case
      - Severity
@@ -123,11 +145,10 @@ in this repository.
        remove is about -29 dB of target energy, so a true 30 dB SNR reads
        about 26.4 dB and PW50 widens at density 1.5.
      - High
-     - Polynomial kept cubic in mu, sub-filters over eight input samples
-       with coefficients fitted to the signal band at 3.6 Gb/s.
-     - timing_loop (interpolation error -30.5 dB at 3.6 Gb/s against -19.2 dB
-       for cubic Lagrange); tb.snr_sweep runs at 1.92 Gb/s only, so the SNR
-       bound at 3.6 Gb/s is not measured and is a known issue
+     - Polynomial kept cubic in mu, sub-filters ahead of the NCO with
+       coefficients fitted to the signal band at 3.6 Gb/s (see R13).
+     - timing_loop (interpolation error); tb.snr_sweep, snr_sweep_mid and
+       snr_sweep_high at 1.92, 2.7 and 3.6 Gb/s
    * - S2
      - Stream commands queued for 4,096-bit gates 64 cycles apart: the stream
        engine was still busy with gate 1 when gate 2 rose, so every second
@@ -136,7 +157,8 @@ in this repository.
      - Stream descriptor carries a gate count (zero until abort) and the
        stream runs across gate boundaries with each gate's length in the
        data.
-     - not yet written (stream not in this build)
+     - tb.stream_queued (several streams on 4,096-bit gates 64 cycles
+       apart, every gate in memory); stream_gates
    * - S3
      - Two queued scope commands drained to the same window base, and the
        second overwrote the first before the host read it.
@@ -144,8 +166,8 @@ in this repository.
      - Each data descriptor carries a region (offset and length) in its
        client's window, checked at dispatch, and the record gives the
        address and length written.
-     - cmdq_csr and tb.desc_errors (region check at dispatch). The data
-       clients are not in this build
+     - tb.stream_regions and tb.scope_queued (two commands of one kind to
+       separate regions, nothing overwritten); cmdq_csr; tb.desc_errors
    * - S4
      - Scope on the ADC probe, error-event trigger, pre = 32,000, post = 768:
        the trigger is known 2,400 samples late, so the oldest 1,632 samples
@@ -153,7 +175,8 @@ in this repository.
      - High
      - Ring of nine macros (36,864 samples), pre + post limit kept at
        32,768.
-     - not yet written (capture not in this build)
+     - tb.scope_near_full (ADC probe, error-event trigger, pre + post =
+       32,768, first sample exactly T0 - pre); capture_scope
    * - S5
      - A stream at 3.6 Gb/s with the port stalled for 1,500 cycles: the
        128-beat FIFO fills, the sample path cannot stall, and the stream
@@ -161,7 +184,8 @@ in this repository.
      - High
      - Stop at the first beat that cannot be stored, write what is buffered,
        end with OVERRUN and the number of valid bits.
-     - not yet written (stream not in this build)
+     - tb.stream_overrun (port stalled for 1,500 cycles at 3.6 Gb/s, exact
+       valid bit count, nothing written after the hole); stream_gates
    * - S6
      - A setup for queued measure B, with SETUP_COMMIT set, was committed at
        the next gate rise of running measure A.
@@ -170,3 +194,63 @@ in this repository.
        the first gate of the command that carries it, and setup writes are
        refused while SETUP_COMMIT is set.
      - cmdq_csr; tb.setup_commit
+   * - R12
+     - Stream of bits and errors at 3.6 Gb/s +0.2 %: a length beat ahead of
+       the data can be written only at gate end, so the 128-beat buffer
+       filled after about 8,190 bits and every longer gate overran.
+     - High
+     - One trailer beat after each gate's data with the length and a flag
+       for a gate cut short, every beat in address order.
+     - tb.stream_long_high_fast (a gate of at least 10^6 bits at 3.6 Gb/s
+       +0.2 %, port ready on 60 % of cycles, every bit and trailer
+       compared); stream_gates
+   * - R13
+     - Least-squares interpolators over eight samples at T = 1.0645 input
+       samples give about -40 dB of EPR4-weighted error even with one
+       optimum filter per mu, 0.37 dB of SNR lost at 30 dB.
+     - High
+     - Longer sub-filters with one cubic in mu, computed ahead of the NCO,
+       loop latency unchanged. Twelve taps were needed once the error that
+       folds onto the equalizer's pass band was counted.
+     - timing_loop (interpolation error -42.8 dB at 3.6 Gb/s +0.2 %, -33.2 dB
+       at 2.7 Gb/s, which misses the -42 dB aim and is a known issue);
+       tb.snr_sweep, snr_sweep_mid, snr_sweep_high
+   * - R14
+     - Average with four phases at 1.92 Gb/s -0.2 %: pass 3 is 1.5 input
+       samples late, and a single carry left mu above one. A negative
+       phase_offset needed a borrow.
+     - High
+     - Offset candidates formed from the main candidates plus the offset
+       outside the loop, over a window of sub-filter outputs from base -2 to
+       +10.
+     - tb.average_slow_offset and tb.average_offset_slow (four phases at
+       1.92 Gb/s -0.2 % with phase_offset -0.3 T, averages against the
+       model)
+   * - R15
+     - Histo H and measure M2 queued with commit_setup behind running
+       measure M1: H committed M2's setup into M1's gates, and M1 ended
+       SYNC_FAIL.
+     - Medium
+     - commit_setup only on measure and average (descriptor error cause 8
+       elsewhere), histogram mapping and capture level and position in
+       their descriptors.
+     - tb.histo_beside_measures (M1's counts exact, H with its own mapping,
+       commit_setup on H refused); tb.desc_errors; cmdq_csr
+   * - R16
+     - A stream alone after reset: pattern and target of the gate were
+       undefined, so RTL and model chose differently.
+     - Medium
+     - DEFAULTS register with pattern, target and eq_adapt for gates no
+       measure or average owns.
+     - tb.stream_defaults (EPR4 and PRBS15 reset defaults, bits and flags
+       against the model); cmdq_csr
+   * - R17
+     - The next pass started when the offset change left the interpolator,
+       about 272 cycles before the averager saw it, so 6 % of each pass was
+       sampled at the old offset.
+     - Medium
+     - Each offset-stream block carries its pass, and a pass starts at the
+       first period boundary in or after a block with the new pass.
+     - tb.average_exact and tb.average_no_stale (bit-exact averages with the
+       quarter changing mid-gate); averager_banks; timing_loop (pass tag of
+       every offset sample)

@@ -245,7 +245,7 @@ of 45 degrees and the goal is 0. Otherwise the goal is 0.5 T, applied by
 inverting the top bit of the 16-bit error. PR4 gives the goal 0, and EPR4
 and the custom target 32, 96, -96, -32 give 0.5 T. The rule needs no
 divider. For these three targets it agrees with the transition centre rule,
-goal = c - 0.5 T with c = sum(j |h_j|) / sum(|h_j|) and h_j = g0 + ... + gj.
+goal = c - 0.5 T with c = sum(j * abs(h_j)) / sum(abs(h_j)) and h_j = g0 + ... + gj.
 An asymmetric custom target gets the nearer of 0 and 0.5 T, and an all-zero
 target gets 0. A
 256-entry reciprocal table and a multiply form the ratio, and a 257-entry
