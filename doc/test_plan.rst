@@ -54,6 +54,19 @@ checker_prbs           Every PRBS, lock bound, constant streams never lock, eras
 checker_user           User pattern lock, relock over 17 alignments, one-bit slip
 stats_count            Counters, events by length, exact stop at the bit limit,
                        saturation at a reduced width
+averager_banks         Accumulator banks against a Python model: every class of period
+                       mod 16, one to four phases, pass resume, new pass tags in
+                       mid-period, DMA backpressure
+averager_ends          SYNC_FAIL, NO_PROGRESS, aborts in every state, reset in a pass
+averager_calc          Peak and PW50 for PW50/T 1.5 to 3 off the grid, saturated and
+                       edge peaks
+capture_scope          Every probe and trigger, pre beyond what was written, pre + post
+                       = 32,768, trigger during a stalled drain, aborts, reset
+capture_latency        Front-end, timing and repacker latencies behind trigger placement
+stream_gates           Both sources, trailers, gates 64 cycles apart, OVERRUN with the
+                       exact bit count, TRUNCATED, aborts, reset
+histo_bins             Every source bin by bin, clamping, saturation at 4-bit bins,
+                       several gates, readout backpressure, aborts, reset
 ====================== ===================================================================
 
 Top-Level Tests
@@ -98,6 +111,52 @@ abort_ring_full,
 sync_window,
 short_gates,
 lock_fail_user
+lock_fail_sync_gap     A gate without a mark inside a run of gates without lock
+slip_unresolved        FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
+snr_sweep_mid,         SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's own
+snr_sweep_high         band-limited interpolation
+pw50_low_15 to         PW50/T at densities 1.5 to 3.0, 30 dB, 64 periods of PRBS9, four
+pw50_high_30,          phases, at 1.92 and 3.6 Gb/s, and with the peak T/8 off the grid
+pw50_off_grid
+average_exact          PRBS7, two periods, four phases, every word of memory bit-exact
+average_prbs11         PRBS11 on 4,096-bit gates at 3.6 Gb/s, every position reached
+average_slow_offset,   Four phases at 1.92 Gb/s -0.2 % with a negative phase_offset
+average_offset_slow
+average_user_split     User pattern whose period mod 16 is 7, blocks split at the wrap
+average_gate_drop      Gates ending mid-block and mid-pass
+average_sync_fail,     The failure endings of an average
+average_no_progress
+average_no_stale       Quarter changes in mid-gate, no sample at the previous offset
+average_abort          Abort mid-pass and mid-calculation, then an average that completes
+average_desc_errors,   Period and region refusals, an average queued behind a measure
+average_after_measure
+stream_defaults        A stream alone with the DEFAULTS pattern and target
+stream_bits_only       Bits without error flags
+stream_gates_*         No-drop target: 4,096-bit gates 64 cycles apart at both rate ends
+                       and both ends of the offset range, port ready on 60 % of cycles
+stream_long_*          No-drop target: a gate of at least 10^6 bits at the same points
+stream_queued,         Queued streams on gates 64 cycles apart, two streams to separate
+stream_regions         regions
+stream_truncated,      Region end and a port stalled for 1,500 cycles
+stream_overrun
+stream_behind_capture  Stream priority behind a capture drain at 60 % acceptance
+histo_adc,             Histograms of every source against the model, clamping, several
+histo_frontend,        gates
+histo_path
+histo_beside_measures  A histogram beside running and queued measures with a new setup
+scope_adc_triggers,    Trigger kinds and placement on the ADC, bits and path probes
+scope_bits,
+scope_path_probes
+scope_near_full        ADC probe, error-event trigger, pre + post = 32,768
+scope_stalled_drain    A new trigger while a drain meets a stalled port, then a scope
+scope_abort,           Aborts mid-fill and mid-drain, two scopes to separate regions
+scope_queued
+timing_low_slow and    Residual phase error at the ports through the timing probe at both
+three more             rate ends and both ends of the offset range
+engines_together,      All four engines in the same gates, an abort with all four active,
+engines_abort,         and a reset with all four active followed by an access in the
+engines_reset          first cycle after reset
+memory_images          Memory compare, dump and unwritten-word commands of the testbench
 ====================== ===================================================================
 
 Proofs
@@ -110,30 +169,12 @@ in its .sby file.
 Proof        Property
 ============ ========================================================================
 cmd_queue    Every accepted push leaves once, by pop, in order
-dma          Bursts keep the AXI rules and their window, at most eight outstanding
+dma          Bursts keep the AXI rules and their window, at most eight outstanding,
+             stream first; the capture drains only into its region, at most
+             pre + post beats, none after an abort
+averager     Every lane of a block reaches its bank once, and a block that wraps is
+             split
 repack       Samples are conserved and kept in order through flushes
 detector     Each block goes to exactly one engine and returns in order
 checker      Lock within the bound on clean PRBS7 input, never on all zeros
 ============ ========================================================================
-
-Cases for Units Not in This Build
-=================================
-
-The cases below wait for their units and are kept here so that they are not
-lost.
-
-- Stream of bits and error flags at 3.6 Gb/s while a capture drains, AXI port
-  ready on 60 % of cycles, content checked bit for bit.
-- Stream commands queued for 4,096-bit gates 64 cycles apart, no gate lost.
-- Stream with the port stalled for 1,500 cycles, ending with OVERRUN and the
-  number of valid bits.
-- Two queued scope commands with separate regions, neither overwriting the
-  other.
-- Scope on the ADC probe with an error-event trigger, pre = 32,000 and
-  post = 768, oldest samples checked to be pre-trigger data.
-- Scope on the ADC and interpolated probes with error-event and sync
-  triggers, event samples at the documented offset from the trigger point.
-- Average of PRBS11 over 4,096-bit gates at 3.6 Gb/s, every position summed
-  exactly ``periods`` times, and an average ending with NO_PROGRESS.
-- PW50 at densities 1.5, 2.0, 2.5 and 3.0 at 30 dB, once with the peak T/8
-  off the sub-phase grid.
