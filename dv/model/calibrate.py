@@ -53,15 +53,13 @@ def sampling_instant(levels):
     return -0.5
 
 
-def calibrate(config, levels, preamble=256, bits=12000, seed=5, delays=range(1, 8)):
+def calibrate(config, levels, preamble=256, bits=12000, seed=5):
     """FE_GAIN, AGC target, EQ taps and decision delay for the channel and target.
 
-    The front-end output is FE_SCALE * gain * ADC sample. Taps are fitted
-    by least squares for every decision delay whose largest tap is the main
-    tap. Of the delays within 0.5 dB of the best, the longest is kept, which
-    puts the main tap first of the two equal taps an EPR4 target needs at
-    bit-centre sampling. The gain then makes the main tap exactly one, the
-    value the equalizer holds fixed.
+    The front-end output is FE_SCALE * gain * ADC sample. Taps are fitted by
+    least squares for the decision delay main_tap - 1 that the interface
+    gives for taps centred on the main tap. The gain then makes the main tap
+    exactly one, the value the equalizer holds fixed.
     """
     base = replace(config, noise_rms=0.0, jitter_rms=0.0, asymmetry=0.0, dc_offset=0.0,
                    freq_offset=0.0, seed=seed)
@@ -75,16 +73,9 @@ def calibrate(config, levels, preamble=256, bits=12000, seed=5, delays=range(1, 
     times = track.bit_times()[span] + sampling_instant(levels) * base.bit_period
     x = FE_SCALE * reference.interpolate_sinc(clean, times)
     desired = reference.ideal_output(track.bits()[span], np.asarray(levels, dtype=np.float64))
-    fits = []
-    for delay in delays:
-        matrix = causal_matrix(x, delay)[32:-32]
-        taps, *_ = np.linalg.lstsq(matrix, desired[32:-32], rcond=None)
-        if np.abs(taps[MAIN_TAP]) < 0.99 * np.max(np.abs(taps)):
-            continue
-        error = matrix @ taps - desired[32:-32]
-        fits.append((float(np.mean(error ** 2)), delay, taps))
-    best_mse = min(f[0] for f in fits)
-    _, delay, taps = max((f for f in fits if f[0] <= best_mse * 10 ** 0.05), key=lambda f: f[1])
+    delay = MAIN_TAP - 1
+    matrix = causal_matrix(x, delay)[32:-32]
+    taps, *_ = np.linalg.lstsq(matrix, desired[32:-32], rcond=None)
     gain = taps[MAIN_TAP]
     taps = taps / gain
 

@@ -1024,3 +1024,4 @@ def abort_ring_full(build_dir):
 # Tests kept in files of their own register here.
 import cases_path  # noqa: E402,F401
 import cases_data  # noqa: E402,F401
+import cases_average  # noqa: E402,F401

@@ -90,6 +90,63 @@ def lock_fail_bits(build_dir):
 
 
 @test
+def lock_fail_sync_gap(build_dir):
+    """A gate without a mark neither counts toward nor ends the run of gates without lock."""
+    setup = checker.Setup(custom_target=CUSTOM_TARGET, lock_fail=3, sync_fail=8)
+    bench = Bench(rate=3.0, pw50=2.5, setup=setup)
+    s = bench.script
+    infos = [bench.gate("prbs9", samples=4300),
+             bench.gate("prbs9", samples=4300),
+             bench.gate("prbs15", samples=4300, sync=False),
+             bench.gate("prbs9", samples=4300),
+             bench.gate("prbs15", samples=4300)]
+    model = bench.measure_model("prbs15", "epr4", 0, infos)
+    if model.status != "LOCK_FAIL" or model.counter("GATES") != 4:
+        raise RuntimeError(f"model ends {model.status} after {model.counter('GATES')} gates")
+    s.timeout(infos[-1].fall_cycle + 100000)
+    bench.start()
+    bench.push_measure("prbs15", "epr4", 0, cookie=0x715)
+    s.play()
+    s.ring(1, infos[-1].fall_cycle + RECORD_TIMEOUT)
+    bench.expect_measure(model, 0x715, "LOCK_FAIL")
+    s.wait_play()
+    bench.notes.update(status=model.status, gates=model.counter("GATES"),
+                       sync=[g.sync_index for g in model.gates])
+    return finish(bench, build_dir)
+
+
+@test
+def slip_unresolved(build_dir):
+    """FLAGS bit 2 set by a 12-bit slip, then clear in the next measure with a 3-bit slip."""
+    bench = Bench(rate=3.0, pw50=2.5)
+    s = bench.script
+    wide = bench.gate("prbs15", samples=8000, gap_cycles=3000, edits=[("insert", 2000, 12)])
+    narrow = bench.gate("prbs15", samples=8000, edits=[("insert", 2000, 3)])
+    first = bench.measure_model("prbs15", "epr4", 0, [wide])
+    second = bench.measure_model("prbs15", "epr4", 0, [narrow])
+    if first.gates[0].slips != [None] or second.gates[0].slips != [3]:
+        raise RuntimeError(f"model slips {first.gates[0].slips} and {second.gates[0].slips}")
+    s.timeout(narrow.fall_cycle + 100000)
+    bench.start()
+    bench.push_measure("prbs15", "epr4", 0, cookie=0x738)
+    s.play()
+    s.wait_line(wide.fall_cycle + DRAIN_CYCLES)
+    bench.push_abort(0x739)
+    s.ring(2, RECORD_TIMEOUT)
+    bench.expect_measure(first, 0x738, "ABORTED")
+    expect_abort(bench, 0x739)
+    bench.push_measure("prbs15", "epr4", 0, cookie=0x73A)
+    s.wait_line(narrow.fall_cycle + DRAIN_CYCLES)
+    bench.push_abort(0x73B)
+    s.ring(4, RECORD_TIMEOUT)
+    bench.expect_measure(second, 0x73A, "ABORTED")
+    expect_abort(bench, 0x73B)
+    s.wait_play()
+    bench.notes.update(slips=[first.gates[0].slips, second.gates[0].slips])
+    return finish(bench, build_dir)
+
+
+@test
 def relock_slip_prbs(build_dir):
     """Error events of every class, a burst that forces relock, and slips of +3 and -2."""
     bench = Bench(rate=3.0, pw50=2.5)
@@ -218,16 +275,17 @@ def noise_for_gate_snr(config, levels, delay, snr_target_db, bits=16000, iterati
     return 0.5 * (low + high)
 
 
-@test
-def snr_sweep(build_dir):
+def snr_case(build_dir, rate, pw50, seed):
     """SNR from the record's ENERGY and MSE against the model's, 12 to 30 dB.
 
-    Noise is band-limited so that interpolation leaves it unchanged, taps are
-    fixed at the model's least-squares values for each gate, and the gain
-    loop is off, so the model's SNR is the one the instance should measure.
+    The model interpolates at the true T-instants with its own band-limited
+    interpolator, so the instance's interpolation loss shows as a lower SNR.
+    Noise is band-limited so that it passes any good interpolator alike, taps
+    are fixed at the model's least-squares values for each gate, and the gain
+    loop is off.
     """
     targets_db = (12.0, 18.0, 24.0, 30.0)
-    bench = Bench(rate=1.92, pw50=2.0, amplitude=80.0, noise_rms=0.3, seed=4)
+    bench = Bench(rate=rate, pw50=pw50, amplitude=80.0, noise_rms=0.3, seed=seed)
     bench.config.noise_band = 0.3
     s = bench.script
     levels = checker.target_levels("epr4", bench.setup)
@@ -272,6 +330,24 @@ def snr_sweep(build_dir):
         bench.notes[f"snr_{targets_db[k]:.0f}"] = f"noise {noise[k]:.3f} model {model_snr:.3f} dB"
     s.wait_play()
     return finish(bench, build_dir)
+
+
+@test
+def snr_sweep(build_dir):
+    """SNR against the model at 1.92 Gb/s, PW50/T 2.0."""
+    return snr_case(build_dir, 1.92, 2.0, seed=4)
+
+
+@test
+def snr_sweep_mid(build_dir):
+    """SNR against the model at 2.7 Gb/s, PW50/T 2.5."""
+    return snr_case(build_dir, 2.7, 2.5, seed=5)
+
+
+@test
+def snr_sweep_high(build_dir):
+    """SNR against the model at 3.6 Gb/s, PW50/T 2.5."""
+    return snr_case(build_dir, 3.6, 2.5, seed=6)
 
 
 def noise_for_ber(config, levels, target_ber=1e-3, bits=100000):

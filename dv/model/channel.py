@@ -32,6 +32,7 @@ class ChannelConfig:
     freq_offset: float = 0.0
     start_phase: float = 0.37
     noise_band: float = 0.0
+    pulse_reach: float = 0.0
     seed: int = 1
 
     @property
@@ -57,6 +58,7 @@ class GateInfo:
     instant: float
     noise_rms: object = None
     target: object = None
+    dc_level: object = None
 
 
 def sync_mark_bits(mark=SYNC_MARK):
@@ -139,7 +141,7 @@ class Track:
 
     def gate(self, pattern="prbs7", samples=None, cycles=None, preamble=256, lead=16,
              edits=(), gap_cycles=64, rise_cycle=None, tail_bits=16, sync=True,
-             start=0, data_level=None, noise_rms=None, instant=0.0):
+             start=0, data_level=None, noise_rms=None, instant=0.0, dc_level=None):
         """Write one sector and open the read gate over it.
 
         The gate rises `lead` bits into the preamble, so `preamble` bits of
@@ -192,7 +194,8 @@ class Track:
         info = GateInfo(pattern=pattern, rise_cycle=rise, fall_cycle=fall,
                         preamble_bit=preamble_bit, sync_bit=sync_bit, data_bit=data_bit,
                         data_end_bit=data_bit + data_bits, first_sample_bit=first_bit,
-                        last_sample_bit=last_bit, instant=instant, noise_rms=noise_rms)
+                        last_sample_bit=last_bit, instant=instant, noise_rms=noise_rms,
+                        dc_level=dc_level)
         self.gates.append(info)
         self.next_rise = fall + gap_cycles
         return info
@@ -221,6 +224,21 @@ def lorentzian(t, pw50_samples):
     return 1.0 / (1.0 + (2.0 * t / pw50_samples) ** 2)
 
 
+def pulse(t, pw50_samples, reach=0.0):
+    """Transition pulse: the Lorentzian, or with reach set, one that ends.
+
+    With reach r the Lorentzian is tapered by a raised cosine over its outer
+    half and is exactly zero from r * PW50 on, so a stretch of media without
+    transitions reads back as exactly zero once the last pulse has passed.
+    """
+    shape = lorentzian(t, pw50_samples)
+    if reach <= 0:
+        return shape
+    edge = reach * pw50_samples
+    u = np.clip((np.abs(t) - 0.5 * edge) / (0.5 * edge), 0.0, 1.0)
+    return shape * 0.5 * (1.0 + np.cos(np.pi * u))
+
+
 def readback(config, bits, bit_times, total_samples, rng=None):
     """Analog readback at the ADC instants, before noise and quantization."""
     if rng is None:
@@ -237,11 +255,13 @@ def readback(config, bits, bit_times, total_samples, rng=None):
 
     pw50_samples = config.pw50 * config.nominal_period
     reach = int(np.ceil(14 * pw50_samples)) + 2
+    if config.pulse_reach > 0:
+        reach = int(np.ceil(config.pulse_reach * pw50_samples)) + 2
     out = np.zeros(total_samples + 2 * reach + 2)
     base = np.floor(times).astype(np.int64)
     for offset in range(-reach, reach + 1):
         index = base + offset
-        weight = amplitude * lorentzian(index - times, pw50_samples)
+        weight = amplitude * pulse(index - times, pw50_samples, config.pulse_reach)
         keep = (index >= 0) & (index < total_samples)
         out[:total_samples] += np.bincount(index[keep], weights=weight[keep],
                                            minlength=total_samples)[:total_samples]
@@ -262,14 +282,16 @@ def unit_noise(config, count):
     return noise[256:]
 
 
-def distort(config, clean, unit=None, noise_rms=None):
+def distort(config, clean, unit=None, noise_rms=None, dc_offset=None):
     """Asymmetry, offset, noise, then 8-bit rounding with clipping."""
     if unit is None:
         unit = unit_noise(config, len(clean))
     if noise_rms is None:
         noise_rms = config.noise_rms
+    if dc_offset is None:
+        dc_offset = config.dc_offset
     wave = clean + config.asymmetry * clean ** 2 / config.amplitude
-    wave = wave + config.dc_offset + noise_rms * unit
+    wave = wave + dc_offset + noise_rms * unit
     return np.clip(np.rint(wave), SAMPLE_MIN, SAMPLE_MAX).astype(np.int16)
 
 
@@ -286,11 +308,14 @@ def build_stimulus(track, drain_cycles=1500, noise_seed=None):
     cycles = track.total_cycles(drain_cycles)
     clean = readback(config, track.bits(), track.bit_times(), cycles * LANES)
     noise = np.full(len(clean), float(config.noise_rms))
+    offset = np.full(len(clean), float(config.dc_offset))
     for info in track.gates:
+        low = max(0, (info.rise_cycle - 32) * LANES)
         if info.noise_rms is not None:
-            low = max(0, (info.rise_cycle - 32) * LANES)
             noise[low:(info.fall_cycle + 32) * LANES] = info.noise_rms
-    samples = distort(config, clean, noise_rms=noise)
+        if info.dc_level is not None:
+            offset[low:(info.fall_cycle + 32) * LANES] = info.dc_level
+    samples = distort(config, clean, noise_rms=noise, dc_offset=offset)
     gate = np.zeros(cycles, dtype=np.uint8)
     for info in track.gates:
         gate[info.rise_cycle:info.fall_cycle] = 1

@@ -29,20 +29,7 @@ def undistort(config, samples):
     return (root - 1.0) / (2.0 * c)
 
 
-def interpolate(wave, times):
-    """Cubic Lagrange interpolation over the four samples around each time."""
-    base = np.floor(times).astype(np.int64)
-    mu = times - base
-    index = np.clip(base[:, None] + np.arange(-1, 3)[None, :], 0, len(wave) - 1)
-    x = wave[index]
-    c_m1 = -mu * (mu - 1.0) * (mu - 2.0) / 6.0
-    c_0 = (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0
-    c_1 = -(mu + 1.0) * mu * (mu - 2.0) / 2.0
-    c_2 = (mu + 1.0) * mu * (mu - 1.0) / 6.0
-    return c_m1 * x[:, 0] + c_0 * x[:, 1] + c_1 * x[:, 2] + c_2 * x[:, 3]
-
-
-def interpolate_sinc(wave, times, half=16, beta=8.0):
+def interpolate_sinc(wave, times, half=32, beta=10.0):
     """Kaiser-windowed sinc interpolation, close to band-limited reconstruction."""
     times = np.asarray(times, dtype=np.float64)
     base = np.floor(times).astype(np.int64)
@@ -55,8 +42,12 @@ def interpolate_sinc(wave, times, half=16, beta=8.0):
 
 
 def t_samples(wave, times):
-    """T-samples at the given instants."""
-    return interpolate(wave, np.asarray(times, dtype=np.float64))
+    """T-samples at the true instants, by band-limited interpolation.
+
+    The receiver keeps its own interpolator rather than the instance's
+    polynomial one, so a comparison with the instance shows that one's loss.
+    """
+    return interpolate_sinc(wave, np.asarray(times, dtype=np.float64))
 
 
 # ---------------------------------------------------------------------------

@@ -11,6 +11,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import averager  # noqa: E402
 import calibrate  # noqa: E402
 import channel  # noqa: E402
 import checker  # noqa: E402
@@ -94,6 +95,21 @@ def clipping_and_offset():
     config = channel.ChannelConfig(amplitude=100.0, dc_offset=60.0)
     samples = channel.distort(config, np.array([-200.0, 0.0, 100.0]), np.zeros(3))
     assert list(samples) == [-128, 60, 127]
+
+
+@check
+def pulse_that_ends_and_gate_level():
+    config = channel.ChannelConfig(rate_gbps=1.92, pw50=2.0, amplitude=60.0, pulse_reach=3.0)
+    reach = 3.0 * config.pw50 * config.nominal_period
+    t = np.array([0.0, reach - 0.01, reach, reach + 5.0])
+    shape = channel.pulse(t, config.pw50 * config.nominal_period, config.pulse_reach)
+    assert shape[0] == 1.0 and shape[1] > 0.0 and shape[2] == 0.0 and shape[3] == 0.0
+    track = channel.Track(config)
+    info = track.gate("prbs7", samples=600, data_level=0, dc_level=7)
+    stimulus, _ = channel.build_stimulus(track)
+    start = int(np.ceil(track.bit_times()[info.data_bit] + reach))
+    end = info.fall_cycle * channel.LANES
+    assert (stimulus.samples[start:end] == 7).all()
 
 
 @check
@@ -274,6 +290,92 @@ def checker_sync_rules():
     model.gate(channel.preamble_bits(600))
     assert model.status == "SYNC_FAIL"
     assert model.counter("SYNC_MISS") == 2
+
+
+
+@check
+def checker_sync_miss_keeps_lock_fail_run():
+    setup = checker.Setup(lock_fail=2, sync_fail=8)
+    model = checker.Measure(setup, "prbs15", "epr4", 0)
+    unlocked = gate_bits("prbs15", prbs.pattern_bits("prbs9", 2000), setup)
+    model.gate(unlocked)
+    model.gate(channel.preamble_bits(600))
+    assert model.status is None and model.counter("SYNC_MISS") == 1
+    model.gate(unlocked)
+    assert model.status == "LOCK_FAIL" and model.counter("GATES") == 3
+
+# ---------------------------------------------------------------------------
+# Averager
+# ---------------------------------------------------------------------------
+def level_gate(data_bits, level, start_cycle):
+    count = 32 + data_bits
+    return averager.AvgGate(sync_index=0, cycles=start_cycle + np.arange(count) // 4,
+                            samples=lambda _q: np.full(count, level, dtype=np.int64))
+
+
+@check
+def averager_resumes_at_due_position():
+    setup = checker.Setup()
+    model = averager.Average(setup, "prbs7", 2, 1, switch=300)
+    model.gate(level_gate(100, 1, 0))
+    assert model.due == 100 and model.status is None
+    model.gate(level_gate(60, 2, 1000))
+    assert model.gates[-1].added == 0 and model.idle_run == 1
+    model.gate(level_gate(150, 3, 2000))
+    assert model.gates[-1].passes == [(0, 132)], model.gates[-1].passes
+    assert model.phase == 1 and model.due == 0
+    assert [model.sums[0, p] for p in (0, 99, 100, 126)] == [1, 1, 3, 3]
+    model.gate(level_gate(200, 4, 3000))
+    assert model.status == "DONE"
+    assert (model.counts == 1).all()
+    assert all(v == 4 for v in model.sums[1])
+
+
+@check
+def averager_waits_for_the_quarter():
+    setup = checker.Setup()
+    model = averager.Average(setup, "prbs7", 4, 1, switch=50)
+    gate = level_gate(1000, 1, 0)
+    model.gate(gate)
+    starts = [k for _, k in gate.passes]
+    assert starts[0] == 32
+    for before, after in zip(starts, starts[1:]):
+        end_cycle = gate.cycles[before + 126]
+        assert gate.cycles[after // 8 * 8] >= end_cycle + 50, (before, after)
+        assert (after - 32) % 127 == 0 and after - before - 127 <= 127 + 8 + 50 * 4
+
+
+@check
+def averager_response_of_a_pulse():
+    period, phases, width = 127, 4, 2.0
+    signs = averager.pattern_signs("prbs7", period)
+    sums = np.zeros((phases, period))
+    for j in range(phases):
+        for p in range(period):
+            t = (p + j / phases) - np.arange(-3 * period, 3 * period)
+            nrz = np.tile(signs, 6)
+            steps = (nrz - np.roll(nrz, 1)) / 2.0
+            sums[j, p] = np.sum(steps * channel.lorentzian(t + 0.5, width))
+    result = averager.peak_and_width(averager.transition_response(sums, signs, exact=False),
+                                     phases)
+    assert not result.no_peak
+    assert abs(result.pw50 - width) < 0.04, result.pw50
+    assert abs(result.time + 0.5) < 0.02, result.time
+
+
+@check
+def averager_edges_and_layout():
+    rising = list(range(65 * 2))
+    assert averager.peak_and_width(rising, 2).no_peak
+    assert averager.output_layout(4, 127) == (2032, 3072)
+    assert averager.output_layout(2, 135) == (1088, 1616)
+    assert averager.saturate_word(1 << 40) == (1 << 31) - 1
+    assert averager.wrap_sum(1 << 47) == -(1 << 47)
+    exact = np.zeros((1, 127), dtype=object)
+    exact[0, 5] = 3
+    response = averager.transition_response(exact, averager.pattern_signs("prbs7", 127))
+    signs = averager.pattern_signs("prbs7", 127)
+    assert response[0] == 3 * signs[(5 + 32) % 127]
 
 
 def main():
