@@ -2,6 +2,8 @@
 Wigtonix-DSA Registers and Commands
 =====================================
 
+.. sectnum::
+
 This note records the choices the interface specification leaves open for
 the register block, the command queue and the dispatcher.
 
@@ -14,7 +16,8 @@ pattern does. A read response follows two cycles after the AR handshake,
 because the read multiplexer is registered once per page and once at the
 output. A write of one to CONTROL bit 0 in the cycle of a commit leaves
 SETUP_COMMIT clear, since the shadow cannot have changed while the bit was
-set.
+set. DEFAULTS stores the pattern and target fields as written, values that
+no command accepts included.
 
 Counter Snapshot
 ================
@@ -24,6 +27,44 @@ of the same counter's high word returns the held bits and releases them. Any
 other high-word read returns the live bits. Reads of other registers leave
 the held bits in place.
 
+Dispatch
+========
+
+The dispatcher holds one slot for each engine. A slot is busy from the pop
+of its command until the command's record has been handed to the record
+writer, and the STATUS busy bits show these slots. The head of the queue is
+popped when its engine's slot is free, no record is pending or being written
+and no abort is waiting. A descriptor whose opcode names no engine is popped
+under the same conditions and fails validation. Validation takes three
+cycles, and a command that passes is armed as soon as no record is pending.
+
+The arm pulse of eng_cmd_t reaches the unit one cycle after the slot is
+armed, with the descriptor and the tag that the slot holds until the next
+arm. The table lists when each engine's unit is armed and which gates its
+command owns.
+
+========== ===================================== ==========================================
+Engine     Unit armed                            Gates owned
+========== ===================================== ==========================================
+Primary    Average at once, measure never        From the start gate until the end
+Capture    At once, also with wait_index         Every gate that rises while the unit is
+                                                 armed and has not reported done
+Stream     At once                               gates gates from the start gate, every gate
+                                                 for gates = 0
+Histogram  At once                               gates gates from the start gate
+========== ===================================== ==========================================
+
+The start gate of a measure, average, stream or histo is the first gate that
+rises after arming, or after the first index pulse that follows arming when
+wait_index is set. A gate that rises after an abort or after the unit's done
+is not owned. ctx.engine[ENG_PRIMARY] carries the own bit of measure and
+average gates with the primary tag.
+
+The capture unit waits for the index pulse of a scope with wait_index
+itself, so the dispatcher arms it at once. An abort pulse goes to a unit only
+while it is armed and has not reported done, never in the cycle of its arm
+pulse or of its done.
+
 Gate Context
 ============
 
@@ -31,9 +72,9 @@ The dispatcher samples i_read_gate and i_index in a register. The commit
 pulse comes in cycle g + 1, and the context registers change at the end of
 that cycle, so both the context and the committed setup change in cycle
 g + 2. The resolved target taps follow the committed TARGET_GAIN and
-TARGET_TAP registers directly. A gate that no command owns keeps the pattern
-and target of the previous context, with the measure, average, cmd_first and
-eq_adapt flags clear and a zero bits limit. An index pulse counts for
+TARGET_TAP registers directly. A gate that no measure or average owns takes
+pattern, target and eq_adapt from DEFAULTS, with the measure, average and
+cmd_first flags clear and a zero bits limit. An index pulse counts for
 wait_index only when it is sampled after the command is armed and before the
 cycle in which the gate is first sampled high.
 
@@ -43,39 +84,95 @@ Measure Endings
 The limits sync_fail and lock_fail are taken from the committed setup one
 cycle after the first gate of the measure. The run counters advance on gate
 summaries only. A summary that belongs to a gate of an earlier command is
-recognized by counting measured gates in flight, and is skipped. A measure
-that ends with SYNC_FAIL, LOCK_FAIL or ABORTED raises the stop pulse. Its
-record is issued six cycles after the end, when statistics has settled.
+recognized by counting measured gates in flight, and is skipped. A summary
+without a mark advances the run of gates without a mark and leaves the run of
+gates without lock unchanged. A measure that ends with SYNC_FAIL, LOCK_FAIL
+or ABORTED raises the stop pulse. Its record is ready six cycles after the
+end, when statistics has settled.
 
 A measure aborted while armed never cleared the counters, so its record
-carries zero counters and zero saturation flags. The user pattern length
-checked by validation is the committed USER_LEN.
+carries zero counters and zero saturation flags.
 
 A measure that reaches lock_fail_bits ends with LOCK_FAIL at the end of the
 gate in which the checker reported it, because the dispatcher learns of it
 only from the summary of that gate. Its record therefore also counts the bits
 of that gate that follow the limit bit, where the Wigtonix-DSA Instance
-Interface (section 7.3) ends the measure at the limit bit itself. Meeting that
-needs statistics to stop counting on the checker's lock_fail flag, as it does
-at the bits limit.
+Interface (Measure section) ends the measure at the limit bit itself. Meeting
+that needs statistics to stop counting on the checker's lock_fail flag, as it
+does at the bits limit.
+
+Validation
+==========
+
+A region's length is compared in whole 16-byte beats, because the DMA
+ignores length bits 3:0. The sizes that rule 7 requires are listed below, in
+bytes, with P the pattern period (127, 511, 2,047 or USER_LEN).
+
+========== ==========================================================
+Command    Region must hold
+========== ==========================================================
+average    16 * ceil(phases * P / 4) + 16 * ceil(65 * phases / 4)
+scope      2 * (pre + post)
+stream     32
+histo      1,024
+========== ==========================================================
+
+A length of zero gives the rest of the window from the offset, and an offset
+at or past the window end fails rule 7.
+
+Rules 3 and 5 read the USER_LEN that the command will run with. That is the
+shadow copy for a command with commit_setup popped while SETUP_COMMIT is set,
+because its first gate commits it and no other command can commit before,
+and the committed copy otherwise.
 
 Records
 =======
 
-SEQUENCE counts every record issued since reset in 32 bits. Its bits 15:0
-equal RING_WR when the record lands.
+Records are written in the order in which their commands end, and commands
+that end in one cycle are written in engine order, with a retirement by the
+dispatcher last. A command ends when its unit reports done, when a measure
+meets its end, or when an abort reaches it. The record of an aborted command
+keeps that place in the order while it waits for its unit's done, so the
+ABORTED records of one abort come out in engine order even when the units
+take different times to finish.
 
-FLAGS bit 2, slip unresolved, is always zero in this build. The dispatcher
-sees only the gate summary of statistics, which carries no unresolved-slip
-flag, so the SLIPS counter is the only trace of such a relock. FLAGS bit 1 is
-zero as well, because a measure writes no data bursts and a record cannot
-flag an error on its own burst.
+The table gives the source of each record field that the interface
+specification leaves to the dispatcher.
+
+============ =================================================================
+Field        Source
+============ =================================================================
+STATUS       The unit's status, BUS_ERROR in place of DONE if the DMA client
+             saw an error response since the unit opened its region
+FLAGS 1      Error response on the command's region, as for STATUS
+FLAGS 2      o_slip_unresolved of statistics, measure records only
+FLAGS 3:0    The unit's eng_rsp_t flags, ORed in
+ADDRESS      Window base plus region offset, taken when the command is armed
+LENGTH       Bytes counted by the DMA client, zero if the unit never opened
+             its region
+RESULT       The unit's result words in its done cycle
+============ =================================================================
+
+SEQUENCE counts every record issued since reset in 32 bits. Its bits 15:0
+equal RING_WR when the record lands. A measure writes no data bursts, and a
+record cannot flag an error on its own burst, so FLAGS bit 1 is never set in
+a measure or abort record.
+
+Interrupts
+==========
+
+TRUNCATED and OVERRUN are set in the cycle the stream unit reports done with
+that status. DESC_ERROR is set when the record writer takes a record with
+that status.
 
 Abort
 =====
 
-Up to four aborts can wait for their records at once. Each one remembers its
-cookie and the number of queued descriptors it flushes. A further abort
-waits without a write response until one of them has issued its record. The
-B response of the AXI4-Lite port is therefore delayed only when four aborts
-are already waiting for a full record ring.
+An abort ends every armed or active command at once. The dispatcher then
+waits until every slot is free, flushes the descriptors that were queued when
+the abort arrived and writes the abort's own record. Up to four aborts can
+wait for their records at once. Each one remembers its cookie and the number
+of queued descriptors it flushes. A further abort waits without a write
+response until one of them has issued its record. The B response of the
+AXI4-Lite port is therefore delayed only when four aborts are already waiting
+for a full record ring.

@@ -36,6 +36,14 @@ The interface specification leaves the behaviour below to the unit.
   closed.
 - A data client's done is high in the cycle after the last B handshake of its
   region. The address stage takes one idle cycle between bursts.
+- A data client's bytes and error hold from its done until its next open,
+  which clears both. The dispatcher reads them for the command's record.
+- A discard closes a data region for a client that was aborted. No burst of
+  that region is granted from the cycle of the discard on, so only bursts
+  granted earlier are written. The beats that no granted burst holds are
+  dropped from the client buffer, one a cycle, after the beats of the granted
+  bursts have left it. done follows the last write response and the last
+  dropped beat, and bytes counts the beats written.
 - The record client's ready waits for ring space only before the first beat
   of a record, because the record's own first beat already counts against the
   ring. o_ring_full follows the fill level two cycles late and is high out of

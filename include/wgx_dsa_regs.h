@@ -42,9 +42,7 @@
 #define WGX_CHK_LOCK_BITS           0x18Cu
 #define WGX_EVENT_GAP               0x190u
 #define WGX_USER_LEN                0x194u
-#define WGX_HIST_MAP                0x1A0u
-#define WGX_CAP_LEVEL               0x1A8u
-#define WGX_CAP_POSITION            0x1ACu
+#define WGX_DEFAULTS                0x198u
 
 #define WGX_DMA_BASE_LO(c)          (0x200u + 16u * (c))
 #define WGX_DMA_BASE_HI(c)          (0x204u + 16u * (c))
@@ -190,15 +188,12 @@
 #define WGX_EVENT_GAP_MASK                 0x1Fu
 #define WGX_USER_LEN_MASK                  0x1FFFu
 
-#define WGX_HIST_MAP_SHIFT_SHIFT           0
-#define WGX_HIST_MAP_SHIFT_MASK            0xFu
-#define WGX_HIST_MAP_OFFSET_SHIFT          16
-#define WGX_HIST_MAP_OFFSET_MASK           0x3FFu
-
-#define WGX_CAP_LEVEL_LEVEL_SHIFT          0
-#define WGX_CAP_LEVEL_LEVEL_MASK           0xFFFFu
-#define WGX_CAP_LEVEL_FALLING_SHIFT        16
-#define WGX_CAP_LEVEL_FALLING_MASK         0x1u
+#define WGX_DEFAULTS_PATTERN_SHIFT         0
+#define WGX_DEFAULTS_PATTERN_MASK          0x7u
+#define WGX_DEFAULTS_TARGET_SHIFT          4
+#define WGX_DEFAULTS_TARGET_MASK           0x3u
+#define WGX_DEFAULTS_EQ_ADAPT              (1u << 8)
+#define WGX_DEFAULTS_RESET                 0x13u
 
 /* ---------------------------------------------------------------------------
  * DMA windows and record ring
@@ -278,15 +273,28 @@
 #define WGX_AVERAGE_PHASES_SHIFT    16
 #define WGX_AVERAGE_PHASES_MASK     0x7u
 
-/* Scope, words 1 to 3 */
+/* Average region size in bytes for pattern period p and 1, 2 or 4 phases */
+#define WGX_AVERAGE_TRANSITION_OFFSET(p, phases) (16u * (((phases) * (p) + 3u) / 4u))
+#define WGX_AVERAGE_BYTES(p, phases) \
+  (WGX_AVERAGE_TRANSITION_OFFSET(p, phases) + 16u * ((65u * (phases) + 3u) / 4u))
+#define WGX_AVERAGE_PERIOD_MIN      127u
+#define WGX_AVERAGE_PERIOD_MAX      2047u
+
+/* Scope, words 1 to 3, 6 and 7 */
 #define WGX_SCOPE_PROBE_SHIFT       0
 #define WGX_SCOPE_PROBE_MASK        0x7u
 #define WGX_SCOPE_TRIGGER_SHIFT     4
 #define WGX_SCOPE_TRIGGER_MASK      0x7u
+#define WGX_SCOPE_FALLING           (1u << 8)
 #define WGX_SCOPE_PRE_WORD          2u
 #define WGX_SCOPE_POST_WORD         3u
 #define WGX_SCOPE_LEN_MASK          0xFFFFu
+#define WGX_SCOPE_LEVEL_WORD        6u
+#define WGX_SCOPE_LEVEL_MASK        0xFFFFu
+#define WGX_SCOPE_POSITION_WORD     7u
 #define WGX_SCOPE_MAX_SAMPLES       32768u
+#define WGX_SCOPE_SAMPLE_ALIGN      8u
+#define WGX_SCOPE_BYTES(pre, post)  (2u * ((pre) + (post)))
 
 #define WGX_PROBE_ADC               0u
 #define WGX_PROBE_FRONT_END         1u
@@ -306,9 +314,23 @@
 
 /* Stream and histo */
 #define WGX_STREAM_ERROR_FLAGS      (1u << 0)
+#define WGX_STREAM_MIN_BYTES        32u
 #define WGX_GATES_WORD              2u
 #define WGX_GATES_MASK              0xFFFFu
+#define WGX_HISTO_SOURCE_SHIFT      0
 #define WGX_HISTO_SOURCE_MASK       0x7u
+#define WGX_HISTO_SHIFT_SHIFT       8
+#define WGX_HISTO_SHIFT_MASK        0xFu
+#define WGX_HISTO_OFFSET_SHIFT      16
+#define WGX_HISTO_OFFSET_MASK       0x3FFu
+#define WGX_HISTO_BINS              256u
+#define WGX_HISTO_BYTES             1024u
+
+#define WGX_SOURCE_ADC              0u
+#define WGX_SOURCE_FRONT_END        1u
+#define WGX_SOURCE_INTERPOLATED     2u
+#define WGX_SOURCE_EQUALIZED        3u
+#define WGX_SOURCE_ERROR            4u
 
 /* Region of average, scope, stream and histo */
 #define WGX_REGION_OFFSET_WORD      4u
@@ -338,8 +360,31 @@
 #define WGX_REC_FLAG_SATURATED      (1u << 0)
 #define WGX_REC_FLAG_BUS_ERROR      (1u << 1)
 #define WGX_REC_FLAG_SLIP_UNRESOLVED (1u << 2)
+#define WGX_REC_FLAG_NO_PEAK        (1u << 3)
 #define WGX_REC_FLAG_CAUSE_SHIFT    8
 #define WGX_REC_FLAG_CAUSE_MASK     0xFu
+
+/* Result words, index n of WGX_REC_RESULT(n) */
+#define WGX_RES_AVERAGE_PEAK        0u
+#define WGX_RES_AVERAGE_PEAK_TIME   1u
+#define WGX_RES_AVERAGE_PW50        2u
+#define WGX_RES_AVERAGE_PERIODS     3u
+#define WGX_RES_AVERAGE_GATES       4u
+#define WGX_RES_AVERAGE_FRAC_BITS   16
+
+#define WGX_RES_SCOPE_PRE           0u
+#define WGX_RES_SCOPE_POST          1u
+#define WGX_RES_SCOPE_IGNORED       2u
+#define WGX_RES_SCOPE_LANE          3u
+
+#define WGX_RES_STREAM_BITS_LO      0u
+#define WGX_RES_STREAM_BITS_HI      1u
+#define WGX_RES_STREAM_GATES        2u
+#define WGX_RES_STREAM_BEATS        3u
+
+#define WGX_RES_HISTO_SAMPLES_LO    0u
+#define WGX_RES_HISTO_SAMPLES_HI    1u
+#define WGX_RES_HISTO_GATES         2u
 
 /* ---------------------------------------------------------------------------
  * Record status codes
@@ -354,7 +399,6 @@
 #define WGX_ST_TRUNCATED            7u
 #define WGX_ST_BUS_ERROR            8u
 #define WGX_ST_OVERRUN              9u
-#define WGX_ST_UNSUPPORTED          10u
 
 /* ---------------------------------------------------------------------------
  * Descriptor error causes, FLAGS bits 11:8
@@ -367,5 +411,6 @@
 #define WGX_DERR_PERIOD             5u
 #define WGX_DERR_RANGE              6u
 #define WGX_DERR_WINDOW             7u
+#define WGX_DERR_COMMIT             8u
 
 #endif /* WGX_DSA_REGS_H */

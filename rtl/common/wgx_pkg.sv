@@ -238,8 +238,7 @@ package wgx_pkg;
     ST_NO_PROGRESS = 8'd6,
     ST_TRUNCATED   = 8'd7,
     ST_BUS_ERROR   = 8'd8,
-    ST_OVERRUN     = 8'd9,
-    ST_UNSUPPORTED = 8'd10
+    ST_OVERRUN     = 8'd9
   } status_e;
 
   // Descriptor error causes, reported in record word 1
@@ -333,12 +332,6 @@ package wgx_pkg;
     logic                    default_eq_adapt;
     // statistics
     logic [4:0]              event_gap;
-    logic [3:0]              hist_shift;
-    logic signed [9:0]       hist_offset;
-    // capture
-    logic signed [15:0]      cap_level;
-    logic                    cap_falling;
-    logic [31:0]             cap_position;
   } setup_t;
 
   // -------------------------------------------------------------------------
@@ -359,17 +352,16 @@ package wgx_pkg;
   localparam int ENG_HISTO = 3;
 
   typedef struct packed {
-    logic                    measure;
-    logic                    average;
+    logic                        measure;
+    logic                        average;
     eng_gate_t [CMD_ENGINES-1:0] engine;
-    logic                    cmd_first;
-    pattern_e                pattern;
-    target_e                 target_sel;
-    logic                    eq_adapt;
-    tgt_t [TGT_TAPS-1:0]     target;
-    logic [CNT_W-1:0]        bits_limit;
-    logic [1:0]              quarter;
-    setup_t                  setup;
+    logic                        cmd_first;
+    pattern_e                    pattern;
+    target_e                     target_sel;
+    logic                        eq_adapt;
+    tgt_t [TGT_TAPS-1:0]         target;
+    logic [CNT_W-1:0]            bits_limit;
+    setup_t                      setup;
   } gate_ctx_t;
 
   // -------------------------------------------------------------------------
@@ -415,12 +407,14 @@ package wgx_pkg;
   } eng_cmd_t;
 
   // Engine unit to dispatcher. done is a one-cycle pulse once the unit has
-  // closed its DMA region and every burst has its write response.
+  // closed its DMA region and every burst has its write response. flags is
+  // ORed into record FLAGS bits 3:0 (the averager's no-peak flag is bit 3).
   typedef struct packed {
-    logic    busy;
-    logic    done;
-    status_e status;
-    result_t result;
+    logic       busy;
+    logic       done;
+    status_e    status;
+    logic [3:0] flags;
+    result_t    result;
   } eng_rsp_t;
 
   // -------------------------------------------------------------------------
@@ -438,6 +432,8 @@ package wgx_pkg;
     logic [31:0]           size;
   } dma_window_t;
 
+  // discard closes the region and drops the beats that no issued burst
+  // holds, so an aborted client starts no new burst.
   typedef struct packed {
     logic                  open;
     logic [31:0]           offset;
@@ -445,6 +441,7 @@ package wgx_pkg;
     logic                  valid;
     logic [AXI_DATA_W-1:0] data;
     logic                  close;
+    logic                  discard;
   } dma_req_t;
 
   typedef struct packed {
@@ -493,9 +490,7 @@ package wgx_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_CHK_LOCK_BITS = 12'h18C;
   localparam logic [AXIL_ADDR_W-1:0] REG_EVENT_GAP = 12'h190;
   localparam logic [AXIL_ADDR_W-1:0] REG_USER_LEN = 12'h194;
-  localparam logic [AXIL_ADDR_W-1:0] REG_HIST_MAP = 12'h1A0;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CAP_LEVEL = 12'h1A8;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CAP_POSITION = 12'h1AC;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DEFAULTS = 12'h198;
 
   localparam logic [AXIL_ADDR_W-1:0] REG_DMA_WINDOW0 = 12'h200;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_WR = 12'h250;

@@ -9,17 +9,22 @@ module wgx_cmd_record
     input logic i_rst_n,
 
     // Record job
-    input  logic               i_job_valid,
-    output logic               o_job_ready,
-    input  logic        [ 7:0] i_job_opcode,
-    input  status_e            i_job_status,
-    input  logic        [15:0] i_job_cookie,
-    input  desc_error_e        i_job_cause,
-    input  logic               i_job_counters,
+    input  logic                         i_job_valid,
+    output logic                         o_job_ready,
+    input  logic        [           7:0] i_job_opcode,
+    input  status_e                      i_job_status,
+    input  logic        [          15:0] i_job_cookie,
+    input  desc_error_e                  i_job_cause,
+    input  logic                         i_job_counters,
+    input  logic        [           3:0] i_job_flags,
+    input  logic        [AXI_ADDR_W-1:0] i_job_address,
+    input  logic        [          31:0] i_job_length,
+    input  result_t                      i_job_result,
 
     // Counters
     input counters_t                    i_counters,
     input logic      [NUM_COUNTERS-1:0] i_saturated,
+    input logic                         i_slip_unresolved,
 
     // Record client
     output dma_req_t o_rec_req,
@@ -34,7 +39,11 @@ module wgx_cmd_record
   localparam int WORD_SEQUENCE = 2;
   localparam int WORD_SATURATED = 3;
   localparam int WORD_COUNTERS = 4;
+  localparam int WORD_ADDRESS = 56;
+  localparam int WORD_LENGTH = 58;
+  localparam int WORD_RESULT = 59;
   localparam int FLAG_SATURATED = 0;
+  localparam int FLAG_SLIP = 2;
   localparam int WORDS_PER_BEAT = AXI_DATA_W / 32;
   localparam int BEAT_W = $clog2(RECORD_BEATS);
 
@@ -53,6 +62,10 @@ module wgx_cmd_record
   logic        [          15:0] cookie_r;
   desc_error_e                  cause_r;
   logic                         counters_r;
+  logic        [           3:0] flags_r;
+  logic        [AXI_ADDR_W-1:0] address_r;
+  logic        [          31:0] length_r;
+  result_t                      result_r;
   logic        [          31:0] sequence_r;
   logic        [          31:0] record_seq_r;
 
@@ -69,15 +82,24 @@ module wgx_cmd_record
   // -------------------------------------------------------------------------
   // Record words
   // -------------------------------------------------------------------------
-  // Counters are read live while the beats go out. They stay still because
-  // statistics has stopped and no new measure is armed before the last beat.
+  // Counters and the slip flag are read live while the beats go out. They
+  // stay still because statistics has stopped and no new measure is armed
+  // before the last beat.
   always_comb begin
-    record                   = '0;
-    record[WORD_HEAD]        = {cookie_r, status_r, opcode_r};
-    record[WORD_FLAGS][11:8] = cause_r;
-    record[WORD_SEQUENCE]    = record_seq_r;
+    record                                  = '0;
+    record[WORD_HEAD]                       = {cookie_r, status_r, opcode_r};
+    record[WORD_FLAGS][3:0]                 = flags_r;
+    record[WORD_FLAGS][11:8]                = cause_r;
+    record[WORD_SEQUENCE]                   = record_seq_r;
+    record[WORD_ADDRESS]                    = address_r[31:0];
+    record[WORD_ADDRESS+1][AXI_ADDR_W-33:0] = address_r[AXI_ADDR_W-1:32];
+    record[WORD_LENGTH]                     = length_r;
+    for (int i = 0; i < RESULT_WORDS; i++) begin
+      record[WORD_RESULT+i] = result_r[i];
+    end
     if (counters_r) begin
       record[WORD_FLAGS][FLAG_SATURATED]       = |i_saturated;
+      record[WORD_FLAGS][FLAG_SLIP]            = flags_r[FLAG_SLIP] | i_slip_unresolved;
       record[WORD_SATURATED][NUM_COUNTERS-1:0] = i_saturated;
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         record[WORD_COUNTERS+2*i]               = i_counters[i][31:0];
@@ -111,6 +133,10 @@ module wgx_cmd_record
       cookie_r     <= '0;
       cause_r      <= DERR_NONE;
       counters_r   <= 1'b0;
+      flags_r      <= '0;
+      address_r    <= '0;
+      length_r     <= '0;
+      result_r     <= '0;
       sequence_r   <= '0;
       record_seq_r <= '0;
     end else begin
@@ -124,6 +150,10 @@ module wgx_cmd_record
             cookie_r     <= i_job_cookie;
             cause_r      <= i_job_cause;
             counters_r   <= i_job_counters;
+            flags_r      <= i_job_flags;
+            address_r    <= i_job_address;
+            length_r     <= i_job_length;
+            result_r     <= i_job_result;
             record_seq_r <= sequence_r;
             sequence_r   <= sequence_r + 1'b1;
           end

@@ -30,10 +30,11 @@ module wgx_csr
     output logic [              1:0] o_axil_rresp,
 
     // Setup
-    output setup_t       o_setup,
-    output logic         o_commit_pending,
-    input  logic         i_commit,
-    output logic   [1:0] o_channel_id,
+    output setup_t                  o_setup,
+    output logic                    o_commit_pending,
+    output logic   [USER_LEN_W-1:0] o_shadow_user_len,
+    input  logic                    i_commit,
+    output logic   [           1:0] o_channel_id,
 
     // Queue
     output logic        o_push,
@@ -119,7 +120,8 @@ module wgx_csr
     s.lock_fail_bits    = 32'd100000;
     s.event_gap         = 5'd4;
     s.user_len          = USER_LEN_W'(4096);
-    s.hist_shift        = 4'd2;
+    s.default_pattern   = PAT_PRBS15;
+    s.default_target    = TGT_EPR4;
     return s;
   endfunction
 
@@ -186,15 +188,11 @@ module wgx_csr
       8'h8C: d = s.lock_fail_bits;
       8'h90: d[4:0] = s.event_gap;
       8'h94: d[USER_LEN_W-1:0] = s.user_len;
-      8'hA0: begin
-        d[3:0]   = s.hist_shift;
-        d[25:16] = s.hist_offset;
+      8'h98: begin
+        d[2:0] = s.default_pattern;
+        d[5:4] = s.default_target;
+        d[8]   = s.default_eq_adapt;
       end
-      8'hA8: begin
-        d[15:0] = s.cap_level;
-        d[16]   = s.cap_falling;
-      end
-      8'hAC: d = s.cap_position;
       default: begin
         for (int i = 0; i < EQ_TAPS; i++) begin
           if (offset == offset_t'(32'h30 + 4 * i)) d[TAP_W-1:0] = s.eq_taps[i];
@@ -213,7 +211,7 @@ module wgx_csr
     case (offset)
       8'h00, 8'h04, 8'h08, 8'h0C, 8'h10, 8'h14, 8'h18, 8'h1C, 8'h20, 8'h24,
       8'h58, 8'h5C, 8'h70, 8'h74, 8'h78, 8'h80, 8'h84, 8'h88, 8'h8C, 8'h90,
-      8'h94, 8'hA0, 8'hA8, 8'hAC:
+      8'h94, 8'h98:
       hit = 1'b1;
       default: begin
         for (int i = 0; i < EQ_TAPS; i++) begin
@@ -288,15 +286,11 @@ module wgx_csr
       8'h8C: n.lock_fail_bits = d;
       8'h90: n.event_gap = d[4:0];
       8'h94: n.user_len = d[USER_LEN_W-1:0];
-      8'hA0: begin
-        n.hist_shift  = d[3:0];
-        n.hist_offset = d[25:16];
+      8'h98: begin
+        n.default_pattern  = pattern_e'(d[2:0]);
+        n.default_target   = target_e'(d[5:4]);
+        n.default_eq_adapt = d[8];
       end
-      8'hA8: begin
-        n.cap_level   = d[15:0];
-        n.cap_falling = d[16];
-      end
-      8'hAC: n.cap_position = d;
       default: begin
         for (int i = 0; i < EQ_TAPS; i++) begin
           if (offset == offset_t'(32'h30 + 4 * i)) n.eq_taps[i] = d[TAP_W-1:0];
@@ -838,14 +832,15 @@ module wgx_csr
   // -------------------------------------------------------------------------
   // Outputs
   // -------------------------------------------------------------------------
-  assign o_setup          = setup_r;
-  assign o_commit_pending = commit_pending_r;
-  assign o_channel_id     = channel_id_r;
-  assign o_irq            = irq_r;
-  assign o_ring_rd        = ring_rd_r;
-  assign o_user_we        = user_we_r;
-  assign o_user_addr      = user_addr_r;
-  assign o_user_wdata     = user_wdata_r;
+  assign o_setup           = setup_r;
+  assign o_commit_pending  = commit_pending_r;
+  assign o_shadow_user_len = shadow_r.user_len;
+  assign o_channel_id      = channel_id_r;
+  assign o_irq             = irq_r;
+  assign o_ring_rd         = ring_rd_r;
+  assign o_user_we         = user_we_r;
+  assign o_user_addr       = user_addr_r;
+  assign o_user_wdata      = user_wdata_r;
 
   always_comb begin
     for (int c = 0; c < DMA_CLIENTS; c++) begin

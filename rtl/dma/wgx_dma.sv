@@ -63,6 +63,8 @@ module wgx_dma
   logic [ AXI_DATA_W-1:0] buf_out_data  [DMA_CLIENTS];
   logic [DMA_CLIENTS-1:0] accepting;
   logic [DMA_CLIENTS-1:0] accept;
+  logic [ DMA_RECORD-1:0] dropping;
+  logic [DMA_CLIENTS-1:0] drop;
 
   // Burst candidates and grant
   logic [DMA_CLIENTS-1:0] burst_valid;
@@ -120,7 +122,7 @@ module wgx_dma
   // -------------------------------------------------------------------------
   for (genvar c = 0; c < DMA_CLIENTS; c++) begin : g_buffer
     assign accept[c]        = i_req[c].valid && accepting[c] && buf_in_ready[c] && i_rst_n;
-    assign buf_out_ready[c] = w_move && w_select_r[c];
+    assign buf_out_ready[c] = (w_move && w_select_r[c]) || drop[c];
 
     if (c == DMA_STREAM) begin : g_stream
       wgx_dma_stream_fifo #(
@@ -167,6 +169,25 @@ module wgx_dma
   for (genvar c = 0; c < DMA_RECORD; c++) begin : g_region
     localparam int DEPTH = (c == DMA_STREAM)  ? STREAM_DEPTH  :
                            (c == DMA_CAPTURE) ? CAPTURE_DEPTH : RESULT_DEPTH;
+    localparam int UNMOVED_W = $clog2(DEPTH + 1);
+
+    // Beats of granted bursts still in the buffer sit ahead of the beats a
+    // discard drops, so dropping waits until none is left.
+    logic [UNMOVED_W-1:0] unmoved_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        unmoved_r <= '0;
+      end else begin
+        unmoved_r <= unmoved_r + (grant[c] ? UNMOVED_W'(burst_len[c]) : '0) -
+                     UNMOVED_W'(w_move && w_select_r[c]);
+      end
+    end
+
+    assign drop[c] = dropping[c] && (unmoved_r == '0) && buf_out_valid[c];
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(w_move && w_select_r[c] && drop[c]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) unmoved_r <= UNMOVED_W'(DEPTH));
 
     wgx_dma_region #(
         .DEPTH(DEPTH)
@@ -178,8 +199,11 @@ module wgx_dma
         .i_offset     (i_req[c].offset),
         .i_length     (i_req[c].length),
         .i_close      (i_req[c].close),
+        .i_discard    (i_req[c].discard),
         .i_accept     (accept[c]),
         .o_accepting  (accepting[c]),
+        .o_dropping   (dropping[c]),
+        .i_drop       (drop[c]),
         .o_burst_valid(burst_valid[c]),
         .o_burst_addr (burst_addr[c]),
         .o_burst_len  (burst_len[c]),
@@ -222,6 +246,7 @@ module wgx_dma
   );
 
   assign o_rsp[DMA_RECORD].ready = accepting[DMA_RECORD] && buf_in_ready[DMA_RECORD] && i_rst_n;
+  assign drop[DMA_RECORD]        = 1'b0;
   assign o_rsp[DMA_RECORD].full  = o_ring_full;
   assign o_record_written        = o_rsp[DMA_RECORD].done;
 
@@ -511,5 +536,7 @@ module wgx_dma
   // Client handshakes
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~burst_valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   grant_any && burst_valid[DMA_STREAM] |-> grant[DMA_STREAM]);
 
 endmodule

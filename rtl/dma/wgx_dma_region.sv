@@ -18,8 +18,13 @@ module wgx_dma_region
     input  logic [31:0] i_offset,
     input  logic [31:0] i_length,
     input  logic        i_close,
+    input  logic        i_discard,
     input  logic        i_accept,
     output logic        o_accepting,
+
+    // Beats dropped from the client buffer after a discard
+    output logic o_dropping,
+    input  logic i_drop,
 
     // Burst candidate
     output logic                  o_burst_valid,
@@ -52,6 +57,7 @@ module wgx_dma_region
   logic                   active_r;
   logic                   calc_r;
   logic                   closing_r;
+  logic                   discard_r;
   logic                   full_r;
   logic                   error_r;
   logic [           31:0] bytes_r;
@@ -99,9 +105,10 @@ module wgx_dma_region
     want_nxt    = (to_boundary < to_end) ? to_boundary : to_end;
   end
 
+  // A discard stops new bursts in its own cycle
   assign enough = PENDING_W'(want_r) <= pending_r;
   assign o_burst_valid = active_r && !calc_r && settle_r == '0 && pending_r != '0 &&
-                         (enough || closing_r);
+                         (enough || closing_r) && !discard_r && !i_discard;
   assign o_burst_len = enough ? want_r : 5'(pending_r);
   assign o_burst_addr = {addr_r, 4'b0000};
 
@@ -112,6 +119,9 @@ module wgx_dma_region
     end
     if (i_grant) begin
       pending_nxt = pending_nxt - PENDING_W'(o_burst_len);
+    end
+    if (i_drop) begin
+      pending_nxt = pending_nxt - 1'b1;
     end
   end
 
@@ -125,6 +135,7 @@ module wgx_dma_region
       active_r      <= 1'b0;
       calc_r        <= 1'b0;
       closing_r     <= 1'b0;
+      discard_r     <= 1'b0;
       full_r        <= 1'b0;
       error_r       <= 1'b0;
       bytes_r       <= '0;
@@ -146,6 +157,7 @@ module wgx_dma_region
         active_r  <= 1'b1;
         calc_r    <= 1'b1;
         closing_r <= i_close;
+        discard_r <= 1'b0;
         full_r    <= 1'b0;
         error_r   <= 1'b0;
         bytes_r   <= '0;
@@ -183,12 +195,16 @@ module wgx_dma_region
       end
 
       // close and done
-      if (i_close && active_r) begin
+      if ((i_close || i_discard) && active_r) begin
         closing_r <= 1'b1;
+      end
+      if (i_discard && active_r) begin
+        discard_r <= 1'b1;
       end
       if (done) begin
         active_r  <= 1'b0;
         closing_r <= 1'b0;
+        discard_r <= 1'b0;
       end
 
       // bursts in flight and write responses
@@ -207,6 +223,7 @@ module wgx_dma_region
   end
 
   assign o_accepting = active_r && !calc_r && !closing_r && !full_r;
+  assign o_dropping  = discard_r && pending_r != '0;
   assign o_done      = done;
   assign o_full      = full_r;
   assign o_error     = error_r;
@@ -228,5 +245,7 @@ module wgx_dma_region
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_burst_valid |-> LIMIT_W'(o_burst_len) <= issue_left_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done |-> !i_grant && !i_accept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop |-> o_dropping && !i_grant);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_r |-> !o_burst_valid);
 
 endmodule

@@ -2,12 +2,10 @@
 // tb_cmdq_csr.sv  Registers, queue and dispatcher together
 // ---------------------------------------------------------------------------
 
-
-
 module tb;
   import wgx_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 1000000;
 
   // -------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -31,28 +29,14 @@ module tb;
   // -------------------------------------------------------------------------
   // Device under test
   // -------------------------------------------------------------------------
-  logic                             awvalid = 0;
-  logic                             awready;
-  logic          [ AXIL_ADDR_W-1:0] awaddr = 0;
-  logic                             wvalid = 0;
-  logic                             wready;
-  logic          [            31:0] wdata = 0;
-  logic                             bvalid;
-  logic                             bready = 0;
-  logic          [             1:0] bresp;
-  logic                             arvalid = 0;
-  logic                             arready;
-  logic          [ AXIL_ADDR_W-1:0] araddr = 0;
-  logic                             rvalid;
-  logic                             rready = 0;
-  logic          [            31:0] rdata;
-  logic          [             1:0] rresp;
+  wgx_axil_host u_host (.clk(clk));
 
   logic                             read_gate = 0;
   logic                             index = 0;
 
   setup_t                           setup;
   logic                             commit_pending;
+  logic          [  USER_LEN_W-1:0] shadow_user_len;
   logic                             commit;
   logic          [             1:0] channel_id;
   gate_ctx_t                        ctx;
@@ -72,6 +56,7 @@ module tb;
   dma_window_t   [ DMA_CLIENTS-1:0] windows;
   dma_req_t                         rec_req;
   dma_rsp_t                         rec_rsp;
+  dma_req_t      [   DMA_AVERAGE:0] data_req;
   dma_rsp_t      [   DMA_AVERAGE:0] data_rsp;
   logic          [            15:0] ring_wr = 0;
   logic          [            15:0] ring_rd;
@@ -81,38 +66,42 @@ module tb;
   logic          [            31:0] user_wdata;
   counters_t                        counters;
   logic          [NUM_COUNTERS-1:0] saturated = '0;
+  logic                             slip_unresolved = 0;
   logic                             meas_done = 0;
   gate_summary_t                    summary = '0;
   logic                             count_stop;
   logic          [  IRQ_CAUSES-1:0] tb_irq_set = '0;
+  eng_cmd_t      [ CMD_ENGINES-1:0] eng_cmd;
+  eng_rsp_t      [ CMD_ENGINES-1:0] eng_rsp;
+  logic          [ CMD_ENGINES-1:0] eng_open;
 
-  assign irq_set  = ctrl_irq_set | tb_irq_set;
-  assign data_rsp = '0;
+  assign irq_set = ctrl_irq_set | tb_irq_set;
 
   wgx_csr u_csr (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_axil_awvalid  (awvalid),
-      .o_axil_awready  (awready),
-      .i_axil_awaddr   (awaddr),
+      .i_axil_awvalid  (u_host.awvalid),
+      .o_axil_awready  (u_host.awready),
+      .i_axil_awaddr   (u_host.awaddr),
       .i_axil_awprot   (3'b000),
-      .i_axil_wvalid   (wvalid),
-      .o_axil_wready   (wready),
-      .i_axil_wdata    (wdata),
+      .i_axil_wvalid   (u_host.wvalid),
+      .o_axil_wready   (u_host.wready),
+      .i_axil_wdata    (u_host.wdata),
       .i_axil_wstrb    (4'hF),
-      .o_axil_bvalid   (bvalid),
-      .i_axil_bready   (bready),
-      .o_axil_bresp    (bresp),
-      .i_axil_arvalid  (arvalid),
-      .o_axil_arready  (arready),
-      .i_axil_araddr   (araddr),
+      .o_axil_bvalid   (u_host.bvalid),
+      .i_axil_bready   (u_host.bready),
+      .o_axil_bresp    (u_host.bresp),
+      .i_axil_arvalid  (u_host.arvalid),
+      .o_axil_arready  (u_host.arready),
+      .i_axil_araddr   (u_host.araddr),
       .i_axil_arprot   (3'b000),
-      .o_axil_rvalid   (rvalid),
-      .i_axil_rready   (rready),
-      .o_axil_rdata    (rdata),
-      .o_axil_rresp    (rresp),
+      .o_axil_rvalid   (u_host.rvalid),
+      .i_axil_rready   (u_host.rready),
+      .o_axil_rdata    (u_host.rdata),
+      .o_axil_rresp    (u_host.rresp),
       .o_setup         (setup),
       .o_commit_pending(commit_pending),
+      .o_shadow_user_len(shadow_user_len),
       .i_commit        (commit),
       .o_channel_id    (channel_id),
       .o_push          (push),
@@ -146,35 +135,217 @@ module tb;
   );
 
   wgx_cmd_ctrl u_cmd_ctrl (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_read_gate     (read_gate),
-      .i_index         (index),
-      .i_head_valid    (head_valid),
-      .i_head          (head_desc),
-      .o_pop           (pop),
-      .i_queue_empty   (queue_empty),
-      .i_queue_count   (queue_count),
-      .i_abort         (abort),
-      .i_abort_desc    (push_desc),
-      .i_setup         (setup),
-      .i_commit_pending(commit_pending),
-      .o_commit        (commit),
-      .i_channel_id    (channel_id),
-      .i_windows       (windows),
-      .o_ctx           (ctx),
-      .i_counters      (counters),
-      .i_saturated     (saturated),
-      .i_meas_done     (meas_done),
-      .i_gate_summary  (summary),
-      .o_count_stop    (count_stop),
-      .o_rec_req       (rec_req),
-      .i_rec_rsp       (rec_rsp),
-      .i_ring_full     (ring_full),
-      .i_data_rsp      (data_rsp),
-      .o_status        (status_word),
-      .o_irq_set       (ctrl_irq_set)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_read_gate      (read_gate),
+      .i_index          (index),
+      .i_head_valid     (head_valid),
+      .i_head           (head_desc),
+      .o_pop            (pop),
+      .i_queue_empty    (queue_empty),
+      .i_queue_count    (queue_count),
+      .i_abort          (abort),
+      .i_abort_desc     (push_desc),
+      .i_setup          (setup),
+      .i_commit_pending (commit_pending),
+      .i_shadow_user_len(shadow_user_len),
+      .o_commit         (commit),
+      .i_channel_id     (channel_id),
+      .i_windows        (windows),
+      .o_ctx            (ctx),
+      .i_counters       (counters),
+      .i_saturated      (saturated),
+      .i_meas_done      (meas_done),
+      .i_gate_summary   (summary),
+      .i_slip_unresolved(slip_unresolved),
+      .o_count_stop     (count_stop),
+      .o_eng_cmd        (eng_cmd),
+      .i_eng_rsp        (eng_rsp),
+      .o_rec_req        (rec_req),
+      .i_rec_rsp        (rec_rsp),
+      .i_ring_full      (ring_full),
+      .i_data_req       (data_req),
+      .i_data_rsp       (data_rsp),
+      .o_status         (status_word),
+      .o_irq_set        (ctrl_irq_set)
   );
+
+  // -------------------------------------------------------------------------
+  // Engine stand-ins and their DMA clients
+  // -------------------------------------------------------------------------
+  tb_engine_stub u_primary_unit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .i_cmd (eng_cmd[ENG_PRIMARY]),
+      .o_rsp (eng_rsp[ENG_PRIMARY]),
+      .o_open(eng_open[ENG_PRIMARY])
+  );
+
+  tb_engine_stub u_capture_unit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .i_cmd (eng_cmd[ENG_CAPTURE]),
+      .o_rsp (eng_rsp[ENG_CAPTURE]),
+      .o_open(eng_open[ENG_CAPTURE])
+  );
+
+  tb_engine_stub u_stream_unit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .i_cmd (eng_cmd[ENG_STREAM]),
+      .o_rsp (eng_rsp[ENG_STREAM]),
+      .o_open(eng_open[ENG_STREAM])
+  );
+
+  tb_engine_stub u_histo_unit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .i_cmd (eng_cmd[ENG_HISTO]),
+      .o_rsp (eng_rsp[ENG_HISTO]),
+      .o_open(eng_open[ENG_HISTO])
+  );
+
+  // Bytes and error of each data client as the DMA would report them
+  logic [31:0] client_bytes[DMA_AVERAGE+1] = '{default: '0};
+  logic        client_error[DMA_AVERAGE+1] = '{default: 1'b0};
+
+  function automatic int client_of(int engine);
+    case (engine)
+      ENG_PRIMARY: return DMA_AVERAGE;
+      ENG_CAPTURE: return DMA_CAPTURE;
+      ENG_STREAM:  return DMA_STREAM;
+      default:     return DMA_HISTO;
+    endcase
+  endfunction
+
+  always_comb begin
+    data_req = '0;
+    data_rsp = '0;
+    for (int e = 0; e < CMD_ENGINES; e++) data_req[client_of(e)].open = eng_open[e];
+    for (int c = 0; c <= DMA_AVERAGE; c++) begin
+      data_rsp[c].bytes = client_bytes[c];
+      data_rsp[c].error = client_error[c];
+    end
+  end
+
+  task automatic stub_config(int engine, bit manual, int delay = 20, status_e status = ST_DONE,
+                             int abort_delay = 6, bit keep_status = 0, bit open_region = 0,
+                             logic [3:0] flags = '0);
+    case (engine)
+      ENG_PRIMARY: begin
+        u_primary_unit.manual = manual;
+        u_primary_unit.delay = delay;
+        u_primary_unit.status = status;
+        u_primary_unit.abort_delay = abort_delay;
+        u_primary_unit.keep_status = keep_status;
+        u_primary_unit.open_region = open_region;
+        u_primary_unit.flags = flags;
+      end
+      ENG_CAPTURE: begin
+        u_capture_unit.manual = manual;
+        u_capture_unit.delay = delay;
+        u_capture_unit.status = status;
+        u_capture_unit.abort_delay = abort_delay;
+        u_capture_unit.keep_status = keep_status;
+        u_capture_unit.open_region = open_region;
+        u_capture_unit.flags = flags;
+      end
+      ENG_STREAM: begin
+        u_stream_unit.manual = manual;
+        u_stream_unit.delay = delay;
+        u_stream_unit.status = status;
+        u_stream_unit.abort_delay = abort_delay;
+        u_stream_unit.keep_status = keep_status;
+        u_stream_unit.open_region = open_region;
+        u_stream_unit.flags = flags;
+      end
+      default: begin
+        u_histo_unit.manual = manual;
+        u_histo_unit.delay = delay;
+        u_histo_unit.status = status;
+        u_histo_unit.abort_delay = abort_delay;
+        u_histo_unit.keep_status = keep_status;
+        u_histo_unit.open_region = open_region;
+        u_histo_unit.flags = flags;
+      end
+    endcase
+  endtask
+
+  task automatic stub_defaults();
+    for (int e = 0; e < CMD_ENGINES; e++) stub_config(e, 0);
+    for (int i = 0; i < RESULT_WORDS; i++) begin
+      u_primary_unit.result[i] = 32'(32'hA000_0000 + i);
+      u_capture_unit.result[i] = 32'(32'hC000_0000 + i);
+      u_stream_unit.result[i]  = 32'(32'h5000_0000 + i);
+      u_histo_unit.result[i]   = 32'(32'hB000_0000 + i);
+    end
+    for (int c = 0; c <= DMA_AVERAGE; c++) begin
+      client_bytes[c] = '0;
+      client_error[c] = 1'b0;
+    end
+    u_primary_unit.arms   = 0;
+    u_capture_unit.arms   = 0;
+    u_stream_unit.arms    = 0;
+    u_histo_unit.arms     = 0;
+    u_primary_unit.aborts = 0;
+    u_capture_unit.aborts = 0;
+    u_stream_unit.aborts  = 0;
+    u_histo_unit.aborts   = 0;
+  endtask
+
+  task automatic stub_finish(int engine);
+    case (engine)
+      ENG_PRIMARY: u_primary_unit.finish();
+      ENG_CAPTURE: u_capture_unit.finish();
+      ENG_STREAM:  u_stream_unit.finish();
+      default:     u_histo_unit.finish();
+    endcase
+  endtask
+
+  function automatic result_t stub_result(int engine);
+    case (engine)
+      ENG_PRIMARY: return u_primary_unit.result;
+      ENG_CAPTURE: return u_capture_unit.result;
+      ENG_STREAM:  return u_stream_unit.result;
+      default:     return u_histo_unit.result;
+    endcase
+  endfunction
+
+  function automatic int stub_arms(int engine);
+    case (engine)
+      ENG_PRIMARY: return u_primary_unit.arms;
+      ENG_CAPTURE: return u_capture_unit.arms;
+      ENG_STREAM:  return u_stream_unit.arms;
+      default:     return u_histo_unit.arms;
+    endcase
+  endfunction
+
+  function automatic int stub_aborts(int engine);
+    case (engine)
+      ENG_PRIMARY: return u_primary_unit.aborts;
+      ENG_CAPTURE: return u_capture_unit.aborts;
+      ENG_STREAM:  return u_stream_unit.aborts;
+      default:     return u_histo_unit.aborts;
+    endcase
+  endfunction
+
+  function automatic bit stub_busy(int engine);
+    case (engine)
+      ENG_PRIMARY: return u_primary_unit.busy;
+      ENG_CAPTURE: return u_capture_unit.busy;
+      ENG_STREAM:  return u_stream_unit.busy;
+      default:     return u_histo_unit.busy;
+    endcase
+  endfunction
+
+  function automatic logic stub_tag(int engine);
+    case (engine)
+      ENG_PRIMARY: return u_primary_unit.tag;
+      ENG_CAPTURE: return u_capture_unit.tag;
+      ENG_STREAM:  return u_stream_unit.tag;
+      default:     return u_histo_unit.tag;
+    endcase
+  endfunction
 
   // -------------------------------------------------------------------------
   // Statistics stand-in
@@ -209,7 +380,10 @@ module tb;
       end else if (counting && !count_stop && !meas_done) begin
         for (int i = 0; i < NUM_COUNTERS; i++) cnt_r[i] <= cnt_r[i] + cnt_t'(i) + 1'b1;
       end
-      if (count_stop || meas_done) counting <= 1'b0;
+      if (count_stop || meas_done) begin
+        counting    <= 1'b0;
+        start_delay <= -1;
+      end
     end
     if (rst_n && count_stop) stop_pulses <= stop_pulses + 1;
   end
@@ -218,11 +392,15 @@ module tb;
   // Record client stand-in and scoreboard
   // -------------------------------------------------------------------------
   typedef struct {
-    logic [7:0]  opcode;
-    logic [7:0]  status;
-    logic [15:0] cookie;
-    logic [3:0]  cause;
-    bit          with_counters;
+    logic [7:0]            opcode;
+    logic [7:0]            status;
+    logic [15:0]           cookie;
+    logic [3:0]            cause;
+    bit                    with_counters;
+    logic [3:0]            flags;
+    logic [AXI_ADDR_W-1:0] address;
+    logic [31:0]           length;
+    result_t               result;
   } exp_record_t;
 
   exp_record_t        expected           [           $];
@@ -242,6 +420,29 @@ module tb;
     e.cookie        = cookie;
     e.cause         = cause;
     e.with_counters = with_counters;
+    e.flags         = '0;
+    e.address       = '0;
+    e.length        = '0;
+    e.result        = '0;
+    expected.push_back(e);
+  endfunction
+
+  // Window bases as written by the host, for the ADDRESS words
+  logic [AXI_ADDR_W-1:0] win_base[DMA_CLIENTS] = '{default: '0};
+
+  function automatic void expect_engine(logic [7:0] opcode, status_e status, logic [15:0] cookie,
+                                        int engine, logic [31:0] offset, logic [31:0] length = 0,
+                                        logic [3:0] flags = 0, bit with_result = 1);
+    exp_record_t e;
+    e.opcode        = opcode;
+    e.status        = status;
+    e.cookie        = cookie;
+    e.cause         = DERR_NONE;
+    e.with_counters = 0;
+    e.flags         = flags;
+    e.address       = win_base[client_of(engine)] + AXI_ADDR_W'({offset[31:8], 8'h00});
+    e.length        = length;
+    e.result        = with_result ? stub_result(engine) : '0;
     expected.push_back(e);
   endfunction
 
@@ -259,7 +460,11 @@ module tb;
       $error("record %0d head %h, expected %h", records_seen, rec_words[0], exp_word);
       errors++;
     end
-    exp_word = {20'h0, e.cause, 7'h0, e.with_counters && (|saturated)};
+    exp_word = {20'h0, e.cause, 4'h0, e.flags};
+    if (e.with_counters) begin
+      exp_word[0] = |saturated;
+      exp_word[2] = exp_word[2] | slip_unresolved;
+    end
     if (rec_words[1] !== exp_word) begin
       $error("record %0d flags %h, expected %h", records_seen, rec_words[1], exp_word);
       errors++;
@@ -282,9 +487,19 @@ module tb;
         errors++;
       end
     end
-    for (int w = 56; w < RECORD_WORDS; w++) begin
-      if (rec_words[w] !== 32'h0) begin
-        $error("record %0d word %0d is %h", records_seen, w, rec_words[w]);
+    if ({rec_words[57], rec_words[56]} !== {24'h0, e.address}) begin
+      $error("record %0d address %h_%h, expected %h", records_seen, rec_words[57], rec_words[56],
+             e.address);
+      errors++;
+    end
+    if (rec_words[58] !== e.length) begin
+      $error("record %0d length %h, expected %h", records_seen, rec_words[58], e.length);
+      errors++;
+    end
+    for (int w = 0; w < RESULT_WORDS; w++) begin
+      if (rec_words[59+w] !== e.result[w]) begin
+        $error("record %0d result word %0d is %h, expected %h", records_seen, 59 + w,
+               rec_words[59+w], e.result[w]);
         errors++;
       end
     end
@@ -310,94 +525,22 @@ module tb;
   end
 
   // -------------------------------------------------------------------------
-  // AXI4-Lite manager
+  // Host access
   // -------------------------------------------------------------------------
-  task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
-                            output logic [1:0] resp);
-    int aw_delay;
-    int w_delay;
-    aw_delay = $urandom % 3;
-    w_delay  = $urandom % 3;
-    fork
-      begin
-        repeat (aw_delay) @(negedge clk);
-        awvalid = 1'b1;
-        awaddr  = addr;
-        @(posedge clk);
-        while (!awready) @(posedge clk);
-        @(negedge clk);
-        awvalid = 1'b0;
-      end
-      begin
-        repeat (w_delay) @(negedge clk);
-        wvalid = 1'b1;
-        wdata  = data;
-        @(posedge clk);
-        while (!wready) @(posedge clk);
-        @(negedge clk);
-        wvalid = 1'b0;
-      end
-    join
-    repeat ($urandom % 3) @(negedge clk);
-    bready = 1'b1;
-    @(posedge clk);
-    while (!bvalid) @(posedge clk);
-    resp = bresp;
-    @(negedge clk);
-    bready = 1'b0;
-  endtask
-
-  task automatic axil_read(input logic [11:0] addr, output logic [31:0] data,
-                           output logic [1:0] resp);
-    @(negedge clk);
-    arvalid = 1'b1;
-    araddr  = addr;
-    @(posedge clk);
-    while (!arready) @(posedge clk);
-    @(negedge clk);
-    arvalid = 1'b0;
-    repeat ($urandom % 3) @(negedge clk);
-    rready = 1'b1;
-    @(posedge clk);
-    while (!rvalid) @(posedge clk);
-    data = rdata;
-    resp = rresp;
-    @(negedge clk);
-    rready = 1'b0;
-  endtask
-
-  // A write whose AW and W both handshake in the next cycle
-  task automatic axil_write_now(input logic [11:0] addr, input logic [31:0] data);
-    awvalid = 1'b1;
-    awaddr  = addr;
-    wvalid  = 1'b1;
-    wdata   = data;
-    @(posedge clk);
-    if (!(awready && wready)) begin
-      $error("write to %h not taken in the planned cycle", addr);
-      errors++;
-    end
-    @(negedge clk);
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
-  endtask
-
-  task automatic axil_finish_b(output logic [1:0] resp);
-    bready = 1'b1;
-    @(posedge clk);
-    while (!bvalid) @(posedge clk);
-    resp = bresp;
-    @(negedge clk);
-    bready = 1'b0;
-  endtask
-
   task automatic wr(input logic [11:0] addr, input logic [31:0] data,
                     input logic [1:0] exp_resp = AXI_RESP_OKAY);
     logic [1:0] resp;
-    axil_write(addr, data, resp);
+    u_host.write(addr, data, resp);
+    @(negedge clk);
     if (resp !== exp_resp) begin
       $error("write %h = %h answered %0d, expected %0d", addr, data, resp, exp_resp);
       errors++;
+    end
+    if (resp == AXI_RESP_OKAY && addr >= 12'h200 && addr < 12'h250) begin
+      for (int c = 0; c < DMA_CLIENTS; c++) begin
+        if (addr == 12'(12'h200 + 16 * c)) win_base[c][31:8] = data[31:8];
+        if (addr == 12'(12'h204 + 16 * c)) win_base[c][AXI_ADDR_W-1:32] = data[7:0];
+      end
     end
   endtask
 
@@ -405,11 +548,34 @@ module tb;
                           input logic [1:0] exp_resp = AXI_RESP_OKAY);
     logic [31:0] data;
     logic [ 1:0] resp;
-    axil_read(addr, data, resp);
+    u_host.read(addr, data, resp);
+    @(negedge clk);
     if (data !== exp_data || resp !== exp_resp) begin
       $error("read %h = %h resp %0d, expected %h resp %0d", addr, data, resp, exp_data, exp_resp);
       errors++;
     end
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    u_host.read(addr, data, resp);
+    @(negedge clk);
+  endtask
+
+  // A write whose AW and W both handshake at the next rising edge
+  task automatic axil_write_now(input logic [11:0] addr, input logic [31:0] data);
+    bit taken;
+    u_host.write_offer(addr, data, taken);
+    @(negedge clk);
+    if (!taken) begin
+      $error("write to %h not taken in the planned cycle", addr);
+      errors++;
+    end
+  endtask
+
+  task automatic axil_finish_b(output logic [1:0] resp);
+    u_host.finish_write(resp);
+    @(negedge clk);
   endtask
 
   // -------------------------------------------------------------------------
@@ -462,9 +628,7 @@ module tb;
       12'h18C: return 32'hFFFF_FFFF;
       12'h190: return 32'h0000_001F;
       12'h194: return 32'h0000_1FFF;
-      12'h1A0: return 32'h03FF_000F;
-      12'h1A8: return 32'h0001_FFFF;
-      12'h1AC: return 32'hFFFF_FFFF;
+      12'h198: return 32'h0000_0137;
       default: begin
         if (a >= 12'h130 && a <= 12'h154) return 32'h0000_03FF;
         if (a >= 12'h160 && a <= 12'h16C) return 32'h0000_03FF;
@@ -514,7 +678,7 @@ module tb;
       12'h18C: return 32'd100000;
       12'h190: return 32'd4;
       12'h194: return 32'd4096;
-      12'h1A0: return 32'h2;
+      12'h198: return 32'h13;
       default: return 32'h0;
     endcase
   endfunction
@@ -534,6 +698,9 @@ module tb;
     repeat (cycles) @(negedge clk);
     expected.delete();
     records_seen = 0;
+    stub_defaults();
+    win_base = '{default: '0};
+    slip_unresolved = 1'b0;
     rst_n = 1'b1;
     model_reset();
   endtask
@@ -638,7 +805,7 @@ module tb;
       last_user_addr <= user_addr;
       last_user_data <= user_wdata;
     end
-    if (arvalid && arready) ar_counter_sample <= cnt_r[3];
+    if (u_host.arvalid && u_host.arready) ar_counter_sample <= cnt_r[3];
     if (cnt_manual && ramp) cnt_r[3] <= cnt_r[3] + 1'b1;
   end
 
@@ -648,7 +815,7 @@ module tb;
     int t;
     t = 0;
     do begin
-      axil_read(12'h00C, data, resp);
+      rd(12'h00C, data);
       t++;
     end while (data[bit_index] !== value && t < timeout);
     check(data[bit_index] === value, $sformatf("STATUS bit %0d never became %0d", bit_index, value
@@ -675,39 +842,50 @@ module tb;
   // -------------------------------------------------------------------------
   // Tests
   // -------------------------------------------------------------------------
-  task automatic test_first_cycle_after_reset();
+  // Holds AW, W and AR valid through reset and checks that all three are
+  // taken at the first rising edge after reset ends.
+  task automatic access_first_cycle(logic [11:0] waddr, logic [31:0] wdata_value,
+                                    logic [11:0] raddr, logic [31:0] exp_rdata, int cycles = 3);
     logic [1:0] resp;
-    $display("test: first cycle after reset");
     @(negedge clk);
-    rst_n   = 1'b0;
-    awvalid = 1'b1;
-    awaddr  = 12'h014;
-    wvalid  = 1'b1;
-    wdata   = 32'h15;
-    arvalid = 1'b1;
-    araddr  = 12'h000;
-    repeat (3) begin
+    rst_n          = 1'b0;
+    u_host.awvalid = 1'b1;
+    u_host.awaddr  = waddr;
+    u_host.wvalid  = 1'b1;
+    u_host.wdata   = wdata_value;
+    u_host.arvalid = 1'b1;
+    u_host.araddr  = raddr;
+    repeat (cycles) begin
       @(posedge clk);
-      check(!awready && !wready && !arready, "ready high in reset");
-      check(!bvalid && !rvalid && !irq, "valid or irq high in reset");
+      check(!u_host.awready && !u_host.wready && !u_host.arready, "ready high in reset");
     end
     @(negedge clk);
+    check(!u_host.bvalid && !u_host.rvalid && !irq, "valid or irq high in reset");
+    check(!rec_req.valid && eng_cmd == '0, "record or engine command in reset");
+    expected.delete();
+    records_seen = 0;
     rst_n = 1'b1;
     model_reset();
     @(posedge clk);
-    check(awready && wready && arready, "no handshake in the first cycle after reset");
+    check(u_host.awready && u_host.wready && u_host.arready,
+          "no handshake in the first cycle after reset");
     @(negedge clk);
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
-    arvalid = 1'b0;
-    rready  = 1'b1;
+    u_host.awvalid = 1'b0;
+    u_host.wvalid  = 1'b0;
+    u_host.arvalid = 1'b0;
+    u_host.rready  = 1'b1;
     @(posedge clk);
-    while (!rvalid) @(posedge clk);
-    check(rdata == BLOCK_ID && rresp == AXI_RESP_OKAY, "ID read in the first cycle");
+    while (!u_host.rvalid) @(posedge clk);
+    check(u_host.rdata == exp_rdata && u_host.rresp == AXI_RESP_OKAY, "read in the first cycle");
     @(negedge clk);
-    rready = 1'b0;
+    u_host.rready = 1'b0;
     axil_finish_b(resp);
-    check(resp == AXI_RESP_OKAY, "IRQ_ENABLE write in the first cycle");
+    check(resp == AXI_RESP_OKAY, "write in the first cycle");
+  endtask
+
+  task automatic test_first_cycle_after_reset();
+    $display("test: first cycle after reset");
+    access_first_cycle(12'h014, 32'h15, 12'h000, BLOCK_ID);
     model[12'h014>>2] = 32'h15;
     rd_check(12'h014, 32'h15);
     wr(12'h014, 32'h0);
@@ -828,25 +1006,25 @@ module tb;
     cnt_r[4]   = 48'h1234_5678_9ABC;
     ramp       = 1'b1;
     for (int n = 0; n < 12; n++) begin
-      axil_read(12'h318, low, resp);
+      rd(12'h318, low);
       sampled = ar_counter_sample;
       check(low == sampled[31:0], $sformatf("low word %h, counter was %h", low, sampled));
       idle($urandom % 4);
-      axil_read(12'h31C, high, resp);
+      rd(12'h31C, high);
       check(high == {16'h0, sampled[47:32]}, $sformatf(
             "high word %h, pair taken at %h", high, sampled));
     end
     // High word without a preceding low read returns the live value
-    axil_read(12'h31C, high, resp);
+    rd(12'h31C, high);
     sampled = ar_counter_sample;
     check(high == {16'h0, sampled[47:32]}, "live high word");
-    axil_read(12'h318, low, resp);
-    axil_read(12'h320, low, resp);
+    rd(12'h318, low);
+    rd(12'h320, low);
     check(low == 32'h5678_9ABC, "counter 4 low");
-    axil_read(12'h31C, high, resp);
+    rd(12'h31C, high);
     sampled = ar_counter_sample;
     check(high == {16'h0, sampled[47:32]}, "high word after another counter's low read");
-    axil_read(12'h324, high, resp);
+    rd(12'h324, high);
     check(high == 32'h1234, "counter 4 high");
     ramp       = 1'b0;
     cnt_manual = 1'b0;
@@ -932,17 +1110,117 @@ module tb;
     wait_records();
   endtask
 
+  function automatic int engine_of(logic [7:0] opcode);
+    case (opcode)
+      OP_SCOPE:  return ENG_CAPTURE;
+      OP_STREAM: return ENG_STREAM;
+      OP_HISTO:  return ENG_HISTO;
+      default:   return ENG_PRIMARY;
+    endcase
+  endfunction
+
+  // A valid data command runs on its stand-in and ends with DONE
+  task automatic push_ok(desc_t d);
+    push_desc_words(d);
+    expect_engine(d[0][7:0], ST_DONE, d[0][31:16], engine_of(d[0][7:0]), d[4]);
+    wait_records();
+  endtask
+
+  // A valid measure is armed and then aborted before its first gate
+  task automatic measure_ok(desc_t d);
+    push_desc_words(d);
+    wait_status(0, 1);
+    stage_abort(16'hFFFF);
+    expect_record(OP_MEASURE, ST_ABORTED, d[0][31:16]);
+    expect_record(OP_ABORT, ST_DONE, 16'hFFFF);
+    wr(12'h03C, 32'h0);
+    wait_records();
+  endtask
+
+  // USER_LEN reaches the committed setup through a measure with commit_setup
+  task automatic commit_user_len(logic [12:0] length);
+    desc_t d;
+    wr(12'h194, 32'(length));
+    wr(12'h008, 32'h1);
+    d = measure_desc(16'hD0FF, 48'd0, PAT_PRBS7, TGT_PR4, 1);
+    d[0][9:8] = channel_id;
+    push_desc_words(d);
+    wait_status(0, 1);
+    gate_rise();
+    gate_fall();
+    check(setup.user_len == length, "USER_LEN commit");
+    stage_abort(16'hD0FE);
+    expect_record(OP_MEASURE, ST_ABORTED, 16'hD0FF, DERR_NONE, 1);
+    expect_record(OP_ABORT, ST_DONE, 16'hD0FE);
+    wr(12'h03C, 32'h0);
+    wait_records();
+  endtask
+
+  function automatic desc_t average_desc(logic [15:0] cookie, pattern_e pat, int phases,
+                                         int periods, logic [31:0] offset, logic [31:0] length);
+    desc_t d;
+    d    = make_desc(OP_AVERAGE, cookie, 2);
+    d[1] = {23'h0, 1'b0, 2'b00, TGT_PR4, 1'b0, pat};
+    d[2] = {13'h0, 3'(phases), 16'(periods)};
+    d[4] = offset;
+    d[5] = length;
+    return d;
+  endfunction
+
+  function automatic desc_t scope_desc(logic [15:0] cookie, int pre, int post, int trigger,
+                                       logic [31:0] offset, logic [31:0] length);
+    desc_t d;
+    d    = make_desc(OP_SCOPE, cookie, 2);
+    d[1] = {25'h0, 3'(trigger), 1'b0, 3'd7};
+    d[2] = 32'(pre);
+    d[3] = 32'(post);
+    d[4] = offset;
+    d[5] = length;
+    return d;
+  endfunction
+
+  function automatic desc_t stream_desc(logic [15:0] cookie, int gates, logic [31:0] offset,
+                                        logic [31:0] length, logic [1:0] channel = 2);
+    desc_t d;
+    d    = make_desc(OP_STREAM, cookie, channel);
+    d[1] = 32'h1;
+    d[2] = 32'(gates);
+    d[4] = offset;
+    d[5] = length;
+    return d;
+  endfunction
+
+  function automatic desc_t histo_desc(logic [15:0] cookie, int source, int gates,
+                                       logic [31:0] offset, logic [31:0] length,
+                                       logic [1:0] channel = 2);
+    desc_t d;
+    d    = make_desc(OP_HISTO, cookie, channel);
+    d[1] = {6'h0, 10'h3F0, 4'h0, 4'd3, 5'h0, 3'(source)};
+    d[2] = 32'(gates);
+    d[4] = offset;
+    d[5] = length;
+    return d;
+  endfunction
+
+  // Windows for the validation tests: stream 8 KiB, capture 64 KiB, histogram
+  // 4 KiB, averager 36 KiB, record ring 4 KiB, each with its own base
+  task automatic set_windows();
+    logic [31:0] sizes[DMA_CLIENTS] = '{32'h2000, 32'h1_0000, 32'h1000, 32'h9000, 32'h1000};
+    for (int c = 0; c < DMA_CLIENTS; c++) begin
+      wr(12'(12'h200 + 16 * c), 32'(32'h1000_0000 * c + 32'h0012_3400));
+      wr(12'(12'h204 + 16 * c), 32'(c + 1));
+      wr(12'(12'h208 + 16 * c), sizes[c]);
+    end
+  endtask
+
   task automatic test_desc_errors();
     desc_t d;
     $display("test: descriptor validation");
     wr(12'h018, 32'h2);
     wr(12'h014, 32'h4);
-    wr(12'h200, 32'h0001_0000);
-    wr(12'h208, 32'h2000);
-    wr(12'h218, 32'h1000);
-    wr(12'h228, 32'h1000);
-    wr(12'h238, 32'h1000);
+    set_windows();
 
+    // Rule 1, opcode
     d = make_desc(opcode_e'(8'd0), 16'hD000, 2);
     push_check(d, ST_DESC_ERROR, DERR_OPCODE);
     check(irq, "DESC_ERROR did not raise irq");
@@ -950,102 +1228,165 @@ module tb;
     wr(12'h010, 32'h4);
     d = make_desc(opcode_e'(8'd7), 16'hD001, 2);
     push_check(d, ST_DESC_ERROR, DERR_OPCODE);
-    d = measure_desc(16'hD002, 48'd5);
+    d = make_desc(opcode_e'(8'hFF), 16'hD002, 1);
+    push_check(d, ST_DESC_ERROR, DERR_OPCODE);
+
+    // Rule 2, channel, ahead of every later rule
+    d = measure_desc(16'hD003, 48'd5);
     d[0][9:8] = 2'd1;
     d[1][2:0] = 3'd7;
     push_check(d, ST_DESC_ERROR, DERR_CHANNEL);
+    d = stream_desc(16'hD004, 0, 32'h80, 32'h10, 2'd3);
+    push_check(d, ST_DESC_ERROR, DERR_CHANNEL);
+
+    // Rules 3 and 4, pattern and target
+    d = measure_desc(16'hD005, 48'd5);
     d[0][9:8] = 2'd2;
+    d[1][2:0] = 3'd7;
     push_check(d, ST_DESC_ERROR, DERR_PATTERN);
     d[1][2:0] = 3'd6;
     d[1][5:4] = 2'd3;
     push_check(d, ST_DESC_ERROR, DERR_TARGET);
+    d[1][5:4] = 2'd2;
+    measure_ok(d);
+    d = average_desc(16'hD006, PAT_PRBS7, 1, 1, 32'h0, 32'h0);
+    d[1][2:0] = 3'd7;
+    push_check(d, ST_DESC_ERROR, DERR_PATTERN);
+    d[1][2:0] = 3'd0;
+    d[1][5:4] = 2'd3;
+    push_check(d, ST_DESC_ERROR, DERR_TARGET);
 
-    d = make_desc(OP_AVERAGE, 16'hD010, 2);
-    d[1] = 32'h3;
-    d[2] = {13'h0, 3'd4, 16'd1};
-    push_check(d, ST_DESC_ERROR, DERR_PERIOD);
-    d[1] = 32'h2;
-    d[2] = {13'h0, 3'd4, 16'd0};
+    // Rule 5, average pattern period
+    for (int p = 0; p < 6; p++) begin
+      d = average_desc(16'(16'hD010 + p), pattern_e'(p), 1, 1, 32'h0, 32'h0);
+      if (p <= 2) push_ok(d);
+      else push_check(d, ST_DESC_ERROR, DERR_PERIOD);
+    end
+
+    // Rule 6
+    d = average_desc(16'hD020, PAT_PRBS9, 1, 0, 32'h0, 32'h0);
     push_check(d, ST_DESC_ERROR, DERR_RANGE);
-    d[2] = {13'h0, 3'd3, 16'd1};
+    for (int phases = 0; phases < 8; phases++) begin
+      d = average_desc(16'(16'hD021 + phases), PAT_PRBS9, phases, 65535, 32'h0, 32'h0);
+      if (phases == 1 || phases == 2 || phases == 4) push_ok(d);
+      else push_check(d, ST_DESC_ERROR, DERR_RANGE);
+    end
+    push_check(scope_desc(16'hD030, 4, 8, 0, 32'h0, 32'h0), ST_DESC_ERROR, DERR_RANGE);
+    push_check(scope_desc(16'hD031, 8, 0, 0, 32'h0, 32'h0), ST_DESC_ERROR, DERR_RANGE);
+    push_check(scope_desc(16'hD032, 0, 4, 0, 32'h0, 32'h0), ST_DESC_ERROR, DERR_RANGE);
+    push_check(scope_desc(16'hD033, 0, 12, 0, 32'h0, 32'h0), ST_DESC_ERROR, DERR_RANGE);
+    push_ok(scope_desc(16'hD034, 0, 8, 0, 32'h0, 32'h0));
+    push_ok(scope_desc(16'hD035, 16384, 16384, 5, 32'h0, 32'h0));
+    push_check(scope_desc(16'hD036, 16384, 16392, 5, 32'h0, 32'h0), ST_DESC_ERROR, DERR_RANGE);
+    push_check(scope_desc(16'hD037, 8, 32768, 1, 32'h0, 32'h0), ST_DESC_ERROR, DERR_RANGE);
+    push_check(scope_desc(16'hD038, 8, 8, 6, 32'h0, 32'h0), ST_DESC_ERROR, DERR_RANGE);
+    push_check(scope_desc(16'hD039, 8, 8, 7, 32'h0, 32'h0), ST_DESC_ERROR, DERR_RANGE);
+    push_ok(histo_desc(16'hD040, 4, 1, 32'h0, 32'h0));
+    push_check(histo_desc(16'hD041, 5, 1, 32'h0, 32'h0), ST_DESC_ERROR, DERR_RANGE);
+    push_check(histo_desc(16'hD042, 0, 0, 32'h0, 32'h0), ST_DESC_ERROR, DERR_RANGE);
+    push_ok(histo_desc(16'hD043, 0, 65535, 32'h0, 32'h0));
+
+    // Rule 7, region place and size
+    push_check(stream_desc(16'hD050, 0, 32'h80, 32'h20), ST_DESC_ERROR, DERR_WINDOW);
+    push_check(stream_desc(16'hD051, 0, 32'h100, 32'h10), ST_DESC_ERROR, DERR_WINDOW);
+    push_ok(stream_desc(16'hD052, 0, 32'h100, 32'h20));
+    push_ok(stream_desc(16'hD053, 0, 32'h1F00, 32'h0));
+    push_check(stream_desc(16'hD054, 0, 32'h2000, 32'h0), ST_DESC_ERROR, DERR_WINDOW);
+    push_ok(stream_desc(16'hD055, 0, 32'h1F00, 32'h100));
+    push_check(stream_desc(16'hD056, 0, 32'h1F00, 32'h110), ST_DESC_ERROR, DERR_WINDOW);
+    push_check(stream_desc(16'hD057, 0, 32'h100, 32'hFFFF_FF00), ST_DESC_ERROR, DERR_WINDOW);
+    push_check(stream_desc(16'hD058, 0, 32'hFFFF_FF00, 32'h0), ST_DESC_ERROR, DERR_WINDOW);
+    push_ok(histo_desc(16'hD060, 2, 3, 32'h200, 32'h400));
+    push_check(histo_desc(16'hD061, 2, 3, 32'h200, 32'h3F0), ST_DESC_ERROR, DERR_WINDOW);
+    push_ok(histo_desc(16'hD062, 2, 3, 32'hC00, 32'h0));
+    push_check(histo_desc(16'hD063, 2, 3, 32'hD00, 32'h0), ST_DESC_ERROR, DERR_WINDOW);
+    push_ok(scope_desc(16'hD070, 8, 8, 0, 32'h300, 32'h20));
+    push_check(scope_desc(16'hD071, 8, 8, 0, 32'h300, 32'h10), ST_DESC_ERROR, DERR_WINDOW);
+    push_ok(scope_desc(16'hD072, 16384, 16384, 0, 32'h0, 32'h0));
+    push_check(scope_desc(16'hD073, 16384, 16384, 0, 32'h100, 32'h0), ST_DESC_ERROR, DERR_WINDOW);
+    push_ok(average_desc(16'hD080, PAT_PRBS7, 1, 1, 32'h100, 32'd784));
+    push_check(average_desc(16'hD081, PAT_PRBS7, 1, 1, 32'h100, 32'd768), ST_DESC_ERROR,
+               DERR_WINDOW);
+    push_ok(average_desc(16'hD082, PAT_PRBS9, 2, 1, 32'h0, 32'd4624));
+    push_check(average_desc(16'hD083, PAT_PRBS9, 2, 1, 32'h0, 32'd4608), ST_DESC_ERROR,
+               DERR_WINDOW);
+    push_ok(average_desc(16'hD084, PAT_PRBS11, 4, 1, 32'h0C00, 32'h0));
+    push_check(average_desc(16'hD085, PAT_PRBS11, 4, 1, 32'h0D00, 32'h0), ST_DESC_ERROR,
+               DERR_WINDOW);
+    push_ok(average_desc(16'hD086, PAT_PRBS11, 2, 1, 32'h0, 32'd16912));
+    push_check(average_desc(16'hD087, PAT_PRBS11, 2, 1, 32'h0, 32'd16896), ST_DESC_ERROR,
+               DERR_WINDOW);
+
+    // Rule 8, commit_setup outside measure and average, after rule 7
+    d = scope_desc(16'hD090, 8, 8, 0, 32'h0, 32'h0);
+    d[0][13] = 1'b1;
+    push_check(d, ST_DESC_ERROR, DERR_COMMIT);
+    d = stream_desc(16'hD091, 1, 32'h0, 32'h0);
+    d[0][13] = 1'b1;
+    push_check(d, ST_DESC_ERROR, DERR_COMMIT);
+    d[5] = 32'h10;
+    push_check(d, ST_DESC_ERROR, DERR_WINDOW);
+    d = histo_desc(16'hD092, 0, 1, 32'h0, 32'h0);
+    d[0][13] = 1'b1;
+    push_check(d, ST_DESC_ERROR, DERR_COMMIT);
+    d[2] = 32'h0;
     push_check(d, ST_DESC_ERROR, DERR_RANGE);
-    d[2] = {13'h0, 3'd2, 16'd1};
-    d[4] = 32'h100;
-    d[5] = 32'hF00;
-    push_check(d, ST_UNSUPPORTED, DERR_NONE);
-    d[5] = 32'hF01;
-    push_check(d, ST_DESC_ERROR, DERR_WINDOW);
+    d = average_desc(16'hD093, PAT_PRBS7, 1, 1, 32'h0, 32'h0);
+    d[0][13] = 1'b1;
+    push_ok(d);
 
-    d = make_desc(OP_SCOPE, 16'hD020, 2);
-    d[2] = 32'd16384;
-    d[3] = 32'd16385;
-    push_check(d, ST_DESC_ERROR, DERR_RANGE);
-    d[3] = 32'd16384;
-    d[4] = 32'h80;
-    d[5] = 32'h100;
-    push_check(d, ST_DESC_ERROR, DERR_WINDOW);
-    d[4] = 32'h0;
-    d[5] = 32'h0;
-    push_check(d, ST_UNSUPPORTED, DERR_NONE);
+    // User pattern lengths come from the committed setup
+    commit_user_len(13'd0);
+    d = measure_desc(16'hD0A0, 48'd0, PAT_USER);
+    d[0][9:8] = 2'd2;
+    push_check(d, ST_DESC_ERROR, DERR_PATTERN);
+    push_check(average_desc(16'hD0A1, PAT_USER, 1, 1, 32'h0, 32'h0), ST_DESC_ERROR, DERR_PATTERN);
+    commit_user_len(13'd4097);
+    push_check(d, ST_DESC_ERROR, DERR_PATTERN);
+    commit_user_len(13'd4096);
+    measure_ok(d);
+    push_check(average_desc(16'hD0A2, PAT_USER, 1, 1, 32'h0, 32'h0), ST_DESC_ERROR, DERR_PERIOD);
+    commit_user_len(13'd126);
+    push_check(average_desc(16'hD0A3, PAT_USER, 1, 1, 32'h0, 32'h0), ST_DESC_ERROR, DERR_PERIOD);
+    commit_user_len(13'd127);
+    push_ok(average_desc(16'hD0A4, PAT_USER, 1, 1, 32'h0, 32'h0));
+    commit_user_len(13'd2048);
+    push_check(average_desc(16'hD0A5, PAT_USER, 1, 1, 32'h0, 32'h0), ST_DESC_ERROR, DERR_PERIOD);
+    commit_user_len(13'd2047);
+    push_ok(average_desc(16'hD0A6, PAT_USER, 1, 7, 32'h0, 32'd8464));
+    push_check(average_desc(16'hD0A7, PAT_USER, 1, 7, 32'h0, 32'd8448), ST_DESC_ERROR,
+               DERR_WINDOW);
+    commit_user_len(13'd200);
+    push_ok(average_desc(16'hD0A8, PAT_USER, 4, 3, 32'h0, 32'd4240));
+    push_check(average_desc(16'hD0A9, PAT_USER, 4, 3, 32'h0, 32'd4224), ST_DESC_ERROR,
+               DERR_WINDOW);
 
-    d = make_desc(OP_STREAM, 16'hD030, 2);
-    d[4] = 32'h1F00;
-    push_check(d, ST_UNSUPPORTED, DERR_NONE);
-    d[4] = 32'h1_0000;
-    push_check(d, ST_DESC_ERROR, DERR_WINDOW);
-
-    d = make_desc(OP_HISTO, 16'hD040, 2);
-    d[2] = 32'd0;
-    push_check(d, ST_DESC_ERROR, DERR_RANGE);
-    d[2] = 32'd1;
-    d[4] = 32'h1000;
-    push_check(d, ST_DESC_ERROR, DERR_WINDOW);
-    d[4] = 32'h0F00;
-    push_check(d, ST_UNSUPPORTED, DERR_NONE);
-
-    // Regions that start inside the window and end past it
-    d = make_desc(OP_STREAM, 16'hD031, 2);
-    d[4] = 32'h1F00;
-    d[5] = 32'h100;
-    push_check(d, ST_UNSUPPORTED, DERR_NONE);
-    d[5] = 32'h200;
-    push_check(d, ST_DESC_ERROR, DERR_WINDOW);
-    d[4] = 32'h100;
-    d[5] = 32'hFFFF_FF00;
-    push_check(d, ST_DESC_ERROR, DERR_WINDOW);
-    d = make_desc(OP_HISTO, 16'hD041, 2);
-    d[2] = 32'd1;
-    d[5] = 32'h1100;
-    push_check(d, ST_DESC_ERROR, DERR_WINDOW);
-    d = make_desc(OP_AVERAGE, 16'hD011, 2);
-    d[1] = 32'h2;
-    d[2] = {13'h0, 3'd1, 16'd1};
-    d[4] = 32'h1000;
-    d[5] = 32'h100;
-    push_check(d, ST_DESC_ERROR, DERR_WINDOW);
-
-    // User pattern length comes from the committed setup
-    wr(12'h194, 32'h0);
+    // A command that will commit a pending setup is checked with its shadow
+    // USER_LEN, any other with the committed one
+    commit_user_len(13'd4096);
+    wr(12'h194, 32'd135);
     wr(12'h008, 32'h1);
-    d = measure_desc(16'hD050, 48'd0, PAT_PRBS7, TGT_PR4, 1);
+    push_check(average_desc(16'hD0B0, PAT_USER, 1, 1, 32'h0, 32'h0), ST_DESC_ERROR, DERR_PERIOD);
+    d = average_desc(16'hD0B1, PAT_USER, 1, 1, 32'h0, 32'h0);
+    d[0][13] = 1'b1;
+    push_ok(d);
+    wr(12'h008, 32'h0);
+    rd_check(12'h008, 32'h1);
+    d = measure_desc(16'hD0B2, 48'd0, PAT_USER, TGT_PR4, 1);
     d[0][9:8] = 2'd2;
     push_desc_words(d);
     wait_status(0, 1);
     gate_rise();
     gate_fall();
-    check(setup.user_len == '0, "USER_LEN commit");
-    stage_abort(16'hD051);
-    expect_record(OP_MEASURE, ST_ABORTED, 16'hD050, DERR_NONE, 1);
-    expect_record(OP_ABORT, ST_DONE, 16'hD051);
+    check(setup.user_len == 13'd135 && !commit_pending, "commit of the checked USER_LEN");
+    stage_abort(16'hD0B3);
+    expect_record(OP_MEASURE, ST_ABORTED, 16'hD0B2, DERR_NONE, 1);
+    expect_record(OP_ABORT, ST_DONE, 16'hD0B3);
     wr(12'h03C, 32'h0);
     wait_records();
-    d = measure_desc(16'hD052, 48'd0, PAT_USER);
-    d[0][9:8] = 2'd2;
-    push_check(d, ST_DESC_ERROR, DERR_PATTERN);
-    d = make_desc(OP_AVERAGE, 16'hD053, 2);
-    d[1] = 32'h6;
-    d[2] = {13'h0, 3'd1, 16'd1};
-    push_check(d, ST_DESC_ERROR, DERR_PATTERN);
+    check(u_primary_unit.protocol_errors + u_capture_unit.protocol_errors +
+          u_stream_unit.protocol_errors + u_histo_unit.protocol_errors == 0,
+          "engine protocol");
     do_reset();
   endtask
 
@@ -1093,9 +1434,19 @@ module tb;
     wait_records();
     check(stop_pulses == stops + 1, "no stop at sync fail");
 
-    // Lock fail by gates
+    // Lock fail by gates. Gates without a mark neither count toward the run
+    // of gates without lock nor end it.
     push_desc_words(measure_desc(16'hE002, 48'd0));
     wait_status(0, 1);
+    for (int g = 0; g < 7; g++) begin
+      gate_rise();
+      gate_fall();
+      send_summary(g inside {0, 2, 5}, 0, 0);
+    end
+    check(status_word[0], "gate without a mark counted toward lock fail");
+    gate_rise();
+    gate_fall();
+    send_summary(1, 1, 0);
     for (int g = 0; g < 3; g++) begin
       gate_rise();
       gate_fall();
@@ -1108,14 +1459,16 @@ module tb;
     send_summary(1, 0, 0);
     wait_records();
 
-    // Lock fail by bits
+    // Lock fail by bits, with an unresolved slip flagged by statistics
     push_desc_words(measure_desc(16'hE003, 48'd0));
     wait_status(0, 1);
     gate_rise();
     gate_fall();
+    slip_unresolved = 1'b1;
     expect_record(OP_MEASURE, ST_LOCK_FAIL, 16'hE003, DERR_NONE, 1);
     send_summary(1, 1, 1);
     wait_records();
+    slip_unresolved = 1'b0;
     check(stop_pulses == stops + 3, "stop pulses");
 
     // Start after an index pulse, with saturation flags
@@ -1163,7 +1516,7 @@ module tb;
     gate_fall();
     expect_record(OP_MEASURE, ST_DONE, 16'hF000, DERR_NONE, 1);
     exact_stop();
-    while (!u_cmd_ctrl.grant_pri) @(negedge clk);
+    while (!u_cmd_ctrl.src_grant[ENG_PRIMARY]) @(negedge clk);
     for (int wait_cycles = 0; wait_cycles < 200 && !pop; wait_cycles++) @(negedge clk);
     check(pop, "no pop where planned");
     axil_write_now(12'h03C, 32'h0);
@@ -1298,8 +1651,9 @@ module tb;
     idle(10);
     stage_abort(16'h0A26);
     wr(12'h03C, 32'h0);
+    // A descriptor behind a pending record stays queued, so it is flushed
     expect_record(OP_ABORT, ST_DONE, 16'h0A24);
-    expect_record(8'd9, ST_DESC_ERROR, 16'h0A25, DERR_OPCODE);
+    expect_record(8'd9, ST_FLUSHED, 16'h0A25);
     expect_record(OP_ABORT, ST_DONE, 16'h0A26);
     idle(20);
     ring_full = 1'b0;
@@ -1314,14 +1668,12 @@ module tb;
     push_desc_words(make_desc(OP_SCOPE, 16'h0A33));
     stage_abort(16'h0A34);
     expect_record(OP_ABORT, ST_DONE, 16'h0A30);
-    expect_record(OP_SCOPE, ST_DESC_ERROR, 16'h0A31, DERR_WINDOW);
-    expect_record(OP_SCOPE, ST_DESC_ERROR, 16'h0A32, DERR_WINDOW);
+    expect_record(OP_SCOPE, ST_DESC_ERROR, 16'h0A31, DERR_RANGE);
+    expect_record(OP_SCOPE, ST_FLUSHED, 16'h0A32);
     expect_record(OP_SCOPE, ST_FLUSHED, 16'h0A33);
     expect_record(OP_ABORT, ST_DONE, 16'h0A34);
     ring_full = 1'b0;
-    while (!u_cmd_ctrl.grant_dsp) @(negedge clk);
-    @(negedge clk);
-    check(pop, "no pop in the planned abort cycle");
+    while (!pop) @(negedge clk);
     axil_write_now(12'h03C, 32'h0);
     axil_finish_b(resp);
     check(resp == AXI_RESP_OKAY, "abort refused");
@@ -1339,7 +1691,7 @@ module tb;
       wr(12'h03C, 32'h0);
       begin
         idle(60);
-        check(expected.size() == 6 && !bvalid, "abort answered with no slot");
+        check(expected.size() == 6 && !u_host.bvalid, "abort answered with no slot");
         ring_full = 1'b0;
       end
     join
@@ -1444,11 +1796,519 @@ module tb;
     wait_records();
   endtask
 
+
+  // -------------------------------------------------------------------------
+  // Engine tests
+  // -------------------------------------------------------------------------
+  task automatic wait_arms(int engine, int count, int timeout = 400);
+    int t;
+    t = 0;
+    while (stub_arms(engine) < count && t < timeout) begin
+      @(negedge clk);
+      t++;
+    end
+    check(stub_arms(engine) == count, $sformatf(
+          "engine %0d armed %0d times, expected %0d", engine, stub_arms(engine), count));
+  endtask
+
+  task automatic check_status_busy(logic [3:0] busy);
+    logic [31:0] data;
+    rd(12'h00C, data);
+    check(data[3:0] == busy, $sformatf("STATUS busy bits %b, expected %b", data[3:0], busy));
+  endtask
+
+  task automatic finish_together(int first, int second);
+    @(negedge clk);
+    stub_finish(first);
+    stub_finish(second);
+  endtask
+
+  task automatic test_engine_dispatch();
+    desc_t stream_a;
+    desc_t stream_b;
+    desc_t scope_c;
+    desc_t histo_d;
+    desc_t average_e;
+    logic  tag_a;
+    $display("test: four-engine dispatch and record order");
+    do_reset();
+    wr(12'h018, 32'h2);
+    set_windows();
+    for (int e = 0; e < CMD_ENGINES; e++) stub_config(e, 1);
+
+    // A busy engine holds the head and everything behind it
+    stream_a = stream_desc(16'h1A00, 0, 32'h0, 32'h0);
+    stream_b = stream_desc(16'h1B00, 4, 32'h100, 32'h0);
+    scope_c  = scope_desc(16'h1C00, 8, 8, 0, 32'h200, 32'h0);
+    push_desc_words(stream_a);
+    wait_arms(ENG_STREAM, 1);
+    tag_a = stub_tag(ENG_STREAM);
+    check(u_stream_unit.desc == stream_a, "stream descriptor at arm");
+    push_desc_words(stream_b);
+    push_desc_words(scope_c);
+    idle(60);
+    check(stub_arms(ENG_CAPTURE) == 0, "scope started past a blocked head");
+    rd_check(12'h040, 32'h2);
+    check_status_busy(4'b0100);
+    check(u_stream_unit.desc == stream_a && eng_cmd[ENG_STREAM].desc == stream_a,
+          "descriptor not held while running");
+
+    // Queue order once the stream engine is free, then both run at once
+    expect_engine(OP_STREAM, ST_DONE, 16'h1A00, ENG_STREAM, 32'h0);
+    stub_finish(ENG_STREAM);
+    wait_arms(ENG_STREAM, 2);
+    wait_arms(ENG_CAPTURE, 1);
+    check(stub_tag(ENG_STREAM) != tag_a, "stream tag did not toggle");
+    check(u_capture_unit.arm_cycle > u_stream_unit.arm_cycle, "scope armed before the stream");
+    check(expected.size() == 0, "record of the first stream missing");
+
+    // All four engines at once
+    histo_d   = histo_desc(16'h1D00, 1, 2, 32'h0, 32'h0);
+    average_e = average_desc(16'h1E00, PAT_PRBS9, 2, 3, 32'h100, 32'h0);
+    push_desc_words(histo_d);
+    push_desc_words(average_e);
+    wait_arms(ENG_HISTO, 1);
+    wait_arms(ENG_PRIMARY, 1);
+    check_status_busy(4'b1111);
+    check(u_histo_unit.desc == histo_d && u_primary_unit.desc == average_e,
+          "descriptors of the running commands");
+
+    // Records in the order the commands end, engine order within a cycle
+    expect_engine(OP_HISTO, ST_DONE, 16'h1D00, ENG_HISTO, 32'h0);
+    stub_finish(ENG_HISTO);
+    idle(5);
+    expect_engine(OP_AVERAGE, ST_DONE, 16'h1E00, ENG_PRIMARY, 32'h100);
+    stub_finish(ENG_PRIMARY);
+    idle(5);
+    expect_engine(OP_SCOPE, ST_DONE, 16'h1C00, ENG_CAPTURE, 32'h200);
+    expect_engine(OP_STREAM, ST_DONE, 16'h1B00, ENG_STREAM, 32'h100);
+    finish_together(ENG_STREAM, ENG_CAPTURE);
+    wait_records();
+    check(u_stream_unit.done_cycle == u_capture_unit.done_cycle, "ends not in one cycle");
+    check_status_busy(4'b0000);
+
+    // Three engines end in one cycle, with a slow record port
+    push_desc_words(histo_desc(16'h1F00, 1, 2, 32'h0, 32'h0));
+    push_desc_words(stream_desc(16'h1F01, 1, 32'h0, 32'h0));
+    push_desc_words(scope_desc(16'h1F02, 8, 8, 0, 32'h0, 32'h0));
+    wait_arms(ENG_CAPTURE, 2);
+    rec_ready_pct = 3;
+    expect_engine(OP_SCOPE, ST_DONE, 16'h1F02, ENG_CAPTURE, 32'h0);
+    expect_engine(OP_STREAM, ST_DONE, 16'h1F01, ENG_STREAM, 32'h0);
+    expect_engine(OP_HISTO, ST_DONE, 16'h1F00, ENG_HISTO, 32'h0);
+    @(negedge clk);
+    stub_finish(ENG_HISTO);
+    stub_finish(ENG_STREAM);
+    stub_finish(ENG_CAPTURE);
+    wait_records(20000);
+    rec_ready_pct = 60;
+    do_reset();
+  endtask
+
+  // Gate log: own and tag of every engine in the context of each gate
+  task automatic check_own(int engine, bit own, string what);
+    check(ctx.engine[engine].own == own, $sformatf("%s: engine %0d own is %0d", what, engine,
+                                                   ctx.engine[engine].own));
+    if (own) begin
+      check(ctx.engine[engine].tag == stub_tag(engine), $sformatf("%s: engine %0d tag", what,
+                                                                  engine));
+    end
+  endtask
+
+  task automatic index_pulse();
+    @(negedge clk);
+    index = 1'b1;
+    @(negedge clk);
+    index = 1'b0;
+    idle(2);
+  endtask
+
+  task automatic test_gate_ownership();
+    $display("test: gate ownership of stream, histogram and capture");
+    do_reset();
+    wr(12'h018, 32'h2);
+    set_windows();
+    for (int e = 0; e < CMD_ENGINES; e++) stub_config(e, 1);
+
+    // A stream of three gates, armed while a gate is open
+    @(negedge clk);
+    read_gate = 1'b1;
+    push_desc_words(stream_desc(16'h2A00, 3, 32'h0, 32'h0));
+    wait_arms(ENG_STREAM, 1);
+    gate_fall();
+    check_own(ENG_STREAM, 0, "gate open at arm");
+    for (int g = 0; g < 5; g++) begin
+      gate_rise();
+      check_own(ENG_STREAM, g < 3, $sformatf("stream gate %0d", g));
+      check_own(ENG_HISTO, 0, "idle histogram");
+      check_own(ENG_CAPTURE, 0, "idle capture");
+      gate_fall();
+    end
+    expect_engine(OP_STREAM, ST_DONE, 16'h2A00, ENG_STREAM, 32'h0);
+    stub_finish(ENG_STREAM);
+    wait_records();
+
+    // A histogram of two gates from an index pulse, beside a stream of every
+    // gate until an abort
+    push_desc_words(histo_desc(16'h2B00, 0, 2, 32'h0, 32'h0, 2'd2) | 256'h1000);
+    push_desc_words(stream_desc(16'h2B01, 0, 32'h0, 32'h0));
+    wait_arms(ENG_HISTO, 1);
+    wait_arms(ENG_STREAM, 2);
+    for (int g = 0; g < 2; g++) begin
+      gate_rise();
+      check_own(ENG_HISTO, 0, "histogram gate before the index pulse");
+      check_own(ENG_STREAM, 1, "stream of every gate");
+      gate_fall();
+    end
+    index_pulse();
+    for (int g = 0; g < 4; g++) begin
+      gate_rise();
+      check_own(ENG_HISTO, g < 2, $sformatf("histogram gate %0d after the index", g));
+      check_own(ENG_STREAM, 1, "stream of every gate");
+      gate_fall();
+    end
+    expect_engine(OP_HISTO, ST_DONE, 16'h2B00, ENG_HISTO, 32'h0);
+    stub_finish(ENG_HISTO);
+    wait_records();
+    stage_abort(16'h2B02);
+    expect_engine(OP_STREAM, ST_ABORTED, 16'h2B01, ENG_STREAM, 32'h0);
+    expect_record(OP_ABORT, ST_DONE, 16'h2B02);
+    wr(12'h03C, 32'h0);
+    gate_rise();
+    check_own(ENG_STREAM, 0, "stream gate after the abort");
+    gate_fall();
+    wait_records();
+    check(stub_aborts(ENG_STREAM) == 1, "stream abort pulses");
+
+    // A scope with wait_index is armed at once, because its unit waits for
+    // the index pulse itself, and owns the gates that rise while it runs
+    push_desc_words(scope_desc(16'h2C00, 8, 8, 0, 32'h0, 32'h0) | 256'h1000);
+    wait_arms(ENG_CAPTURE, 1);
+    check(u_capture_unit.desc[0][12], "wait_index of the scope");
+    check_status_busy(4'b0010);
+    gate_rise();
+    check_own(ENG_CAPTURE, 1, "scope gate");
+    gate_fall();
+    expect_engine(OP_SCOPE, ST_DONE, 16'h2C00, ENG_CAPTURE, 32'h0);
+    stub_finish(ENG_CAPTURE);
+    wait_records();
+    gate_rise();
+    check_own(ENG_CAPTURE, 0, "gate after the scope");
+    gate_fall();
+
+    // An abort reaches a scope that still waits for its index pulse
+    push_desc_words(scope_desc(16'h2C01, 8, 8, 0, 32'h0, 32'h0) | 256'h1000);
+    wait_arms(ENG_CAPTURE, 2);
+    stage_abort(16'h2C02);
+    expect_engine(OP_SCOPE, ST_ABORTED, 16'h2C01, ENG_CAPTURE, 32'h0);
+    expect_record(OP_ABORT, ST_DONE, 16'h2C02);
+    wr(12'h03C, 32'h0);
+    wait_records();
+    check(stub_aborts(ENG_CAPTURE) == 1, "scope abort pulses");
+
+    // The primary owns measure gates under its own tag
+    push_desc_words(measure_desc(16'h2D00, 48'd0, PAT_PRBS9, TGT_PR4) | 256'h200);
+    wait_status(0, 1);
+    gate_rise();
+    check(ctx.engine[ENG_PRIMARY].own && ctx.measure && !ctx.average, "measure gate");
+    gate_fall();
+    stage_abort(16'h2D01);
+    expect_record(OP_MEASURE, ST_ABORTED, 16'h2D00, DERR_NONE, 1);
+    expect_record(OP_ABORT, ST_DONE, 16'h2D01);
+    wr(12'h03C, 32'h0);
+    wait_records();
+    do_reset();
+  endtask
+
+  task automatic check_defaults(pattern_e pattern, target_e target, bit adapt, string what);
+    check(!ctx.measure && !ctx.average && !ctx.cmd_first && ctx.bits_limit == '0 &&
+          !ctx.engine[ENG_PRIMARY].own, {what, ": unowned gate flags"});
+    check(ctx.pattern == pattern && ctx.target_sel == target && ctx.eq_adapt == adapt, $sformatf(
+          "%s: pattern %0d target %0d adapt %0d", what, ctx.pattern, ctx.target_sel,
+          ctx.eq_adapt));
+  endtask
+
+  task automatic test_defaults();
+    desc_t d;
+    $display("test: defaults in unowned gates");
+    rd_check(12'h198, 32'h13);
+    gate_rise();
+    check_defaults(PAT_PRBS15, TGT_EPR4, 0, "first gate after reset");
+    check(ctx.target[0] == 10'sd64 && ctx.target[1] == 10'sd64 && ctx.target[2] == -10'sd64 &&
+          ctx.target[3] == -10'sd64, "EPR4 taps of the defaults");
+    gate_fall();
+
+    // New defaults take effect with the commit of a measure
+    wr(12'h198, 32'hFFFF_FFE5);
+    rd_check(12'h198, 32'h125);
+    wr(12'h008, 32'h1);
+    push_desc_words(measure_desc(16'h3A00, 48'd0, PAT_PRBS11, TGT_PR4, 1));
+    wait_status(0, 1);
+    gate_rise();
+    check(ctx.measure && ctx.pattern == PAT_PRBS11 && ctx.target_sel == TGT_PR4 && ctx.eq_adapt,
+          "measure gate takes its descriptor");
+    check(setup.default_pattern == PAT_PRBS31, "DEFAULTS commit");
+    gate_fall();
+    stage_abort(16'h3A01);
+    expect_record(OP_MEASURE, ST_ABORTED, 16'h3A00, DERR_NONE, 1);
+    expect_record(OP_ABORT, ST_DONE, 16'h3A01);
+    wr(12'h03C, 32'h0);
+    wait_records();
+    gate_rise();
+    check_defaults(PAT_PRBS31, TGT_CUSTOM, 1, "gate after the measure");
+    check(ctx.target == setup.custom_target, "custom taps of the defaults");
+    gate_fall();
+
+    // An average owns its gates until its unit reports done
+    wr(12'h018, 32'h2);
+    set_windows();
+    stub_config(ENG_PRIMARY, 1);
+    d    = average_desc(16'h3B00, PAT_PRBS9, 4, 2, 32'h0, 32'h0);
+    d[1] = {23'h0, 1'b0, 2'b00, TGT_PR4, 1'b0, PAT_PRBS9};
+    push_desc_words(d);
+    wait_arms(ENG_PRIMARY, 1);
+    gate_rise();
+    check(ctx.average && !ctx.measure && ctx.cmd_first && ctx.pattern == PAT_PRBS9 &&
+          ctx.target_sel == TGT_PR4 && !ctx.eq_adapt && ctx.engine[ENG_PRIMARY].own,
+          "first average gate");
+    gate_fall();
+    gate_rise();
+    check(ctx.average && !ctx.cmd_first, "second average gate");
+    gate_fall();
+    expect_engine(OP_AVERAGE, ST_DONE, 16'h3B00, ENG_PRIMARY, 32'h0);
+    stub_finish(ENG_PRIMARY);
+    wait_records();
+    gate_rise();
+    check_defaults(PAT_PRBS31, TGT_CUSTOM, 1, "gate after the average");
+    gate_fall();
+    do_reset();
+  endtask
+
+  task automatic test_abort_all_engines();
+    int aborts_before[CMD_ENGINES];
+    $display("test: abort with all four engines busy");
+    do_reset();
+    for (int variant = 0; variant < 2; variant++) begin
+      wr(12'h018, 32'h2);
+      set_windows();
+      for (int e = 0; e < CMD_ENGINES; e++) stub_config(e, 1);
+      // Units finish their aborts in reverse engine order
+      stub_config(ENG_PRIMARY, 1, 20, ST_DONE, 45);
+      stub_config(ENG_CAPTURE, 1, 20, ST_DONE, 30);
+      stub_config(ENG_STREAM, 1, 20, ST_DONE, 15, 0, 1);
+      stub_config(ENG_HISTO, 1, 20, ST_DONE, 2, variant == 1);
+      client_bytes[DMA_STREAM] = 32'h60;
+      for (int e = 0; e < CMD_ENGINES; e++) aborts_before[e] = stub_aborts(e);
+      if (variant == 0) begin
+        push_desc_words(measure_desc(16'h4A00, 48'd0) | 256'h200);
+      end else begin
+        push_desc_words(average_desc(16'h4A00, PAT_PRBS7, 1, 1, 32'h0, 32'h0));
+      end
+      push_desc_words(scope_desc(16'h4A01, 8, 8, 0, 32'h0, 32'h0));
+      push_desc_words(stream_desc(16'h4A02, 0, 32'h0, 32'h0));
+      push_desc_words(histo_desc(16'h4A03, 0, 4, 32'h0, 32'h0));
+      push_desc_words(stream_desc(16'h4A04, 0, 32'h0, 32'h0));
+      push_desc_words(make_desc(OP_SCOPE, 16'h4A05));
+      wait_arms(ENG_HISTO, 1);
+      gate_rise();
+      check(ctx.engine[ENG_STREAM].own && ctx.engine[ENG_HISTO].own &&
+            ctx.engine[ENG_CAPTURE].own && (ctx.measure || ctx.average), "all four own the gate");
+      check_status_busy(4'b1111);
+      stage_abort(16'h4A06);
+      if (variant == 0) begin
+        expect_record(OP_MEASURE, ST_ABORTED, 16'h4A00, DERR_NONE, 1);
+      end else begin
+        expect_engine(OP_AVERAGE, ST_ABORTED, 16'h4A00, ENG_PRIMARY, 32'h0);
+      end
+      expect_engine(OP_SCOPE, ST_ABORTED, 16'h4A01, ENG_CAPTURE, 32'h0);
+      expect_engine(OP_STREAM, ST_ABORTED, 16'h4A02, ENG_STREAM, 32'h0, 32'h60);
+      if (variant == 0) begin
+        expect_engine(OP_HISTO, ST_ABORTED, 16'h4A03, ENG_HISTO, 32'h0);
+      end else begin
+        expect_engine(OP_HISTO, ST_DONE, 16'h4A03, ENG_HISTO, 32'h0);
+      end
+      expect_record(OP_STREAM, ST_FLUSHED, 16'h4A04);
+      expect_record(OP_SCOPE, ST_FLUSHED, 16'h4A05);
+      expect_record(OP_ABORT, ST_DONE, 16'h4A06);
+      wr(12'h03C, 32'h0);
+      if (variant == 1) begin
+        // The histogram's own end is met only after the abort
+        idle(1);
+        stub_finish(ENG_HISTO);
+      end
+      gate_fall();
+      wait_records();
+      for (int e = 0; e < CMD_ENGINES; e++) begin
+        check(stub_aborts(e) == aborts_before[e] + ((variant == 0 && e == ENG_PRIMARY) ? 0 : 1),
+              $sformatf("engine %0d abort pulses", e));
+      end
+      check_status_busy(4'b0000);
+      rd_check(12'h040, 32'h200);
+      do_reset();
+    end
+
+    // An armed average whose unit is still finishing its abort takes no gate
+    // and commits nothing
+    begin
+      desc_t d;
+      int    commits_before;
+      wr(12'h018, 32'h2);
+      set_windows();
+      stub_config(ENG_PRIMARY, 1, 20, ST_DONE, 80);
+      wr(12'h008, 32'h1);
+      d = average_desc(16'h4B00, PAT_PRBS7, 1, 1, 32'h0, 32'h0);
+      d[0][13] = 1'b1;
+      push_desc_words(d);
+      wait_arms(ENG_PRIMARY, 1);
+      commits_before = commits;
+      stage_abort(16'h4B01);
+      expect_engine(OP_AVERAGE, ST_ABORTED, 16'h4B00, ENG_PRIMARY, 32'h0);
+      expect_record(OP_ABORT, ST_DONE, 16'h4B01);
+      wr(12'h03C, 32'h0);
+      gate_rise();
+      check(!ctx.average && !ctx.engine[ENG_PRIMARY].own && commits == commits_before,
+            "aborted average took a gate");
+      gate_fall();
+      wait_records();
+      rd_check(12'h008, 32'h1);
+      do_reset();
+    end
+  endtask
+
+  task automatic test_ring_full();
+    logic [31:0] data;
+    $display("test: record ring full");
+    do_reset();
+    wr(12'h018, 32'h2);
+    set_windows();
+    ring_full = 1'b1;
+    stub_config(ENG_STREAM, 0, 200);
+    stub_config(ENG_CAPTURE, 0, 260);
+    push_desc_words(stream_desc(16'h6A00, 1, 32'h0, 32'h0));
+    push_desc_words(scope_desc(16'h6A01, 8, 8, 0, 32'h0, 32'h0));
+    wait_arms(ENG_CAPTURE, 1);
+    idle(300);
+    push_desc_words(histo_desc(16'h6A02, 0, 1, 32'h0, 32'h0));
+    idle(100);
+    rd(12'h00C, data);
+    check(data[6] && data[3:0] == 4'b0010, $sformatf("STATUS %h with records waiting", data));
+    check(stub_arms(ENG_HISTO) == 0, "armed while the ring is full");
+    rd_check(12'h040, 32'h1);
+    check(records_seen == 0, "record written into a full ring");
+    expect_engine(OP_STREAM, ST_DONE, 16'h6A00, ENG_STREAM, 32'h0);
+    expect_engine(OP_SCOPE, ST_DONE, 16'h6A01, ENG_CAPTURE, 32'h0);
+    expect_engine(OP_HISTO, ST_DONE, 16'h6A02, ENG_HISTO, 32'h0);
+    ring_full = 1'b0;
+    wait_records();
+    check(stub_arms(ENG_HISTO) == 1, "histogram not armed after the ring drained");
+    do_reset();
+  endtask
+
+  task automatic test_record_fields();
+    $display("test: bus error, lengths, result flags and stream interrupts");
+    do_reset();
+    wr(12'h018, 32'h2);
+    wr(12'h014, 32'h30);
+    set_windows();
+
+    // A stream whose region saw an error response ends with BUS_ERROR
+    stub_config(ENG_STREAM, 0, 20, ST_DONE, 6, 0, 1);
+    client_bytes[DMA_STREAM] = 32'h340;
+    client_error[DMA_STREAM] = 1'b1;
+    push_desc_words(stream_desc(16'h7A00, 2, 32'h400, 32'h0));
+    expect_engine(OP_STREAM, ST_BUS_ERROR, 16'h7A00, ENG_STREAM, 32'h400, 32'h340, 4'b0010);
+    wait_records();
+
+    // A unit that never opened its region has no bytes and no error
+    client_bytes[DMA_HISTO] = 32'h999;
+    client_error[DMA_HISTO] = 1'b1;
+    push_desc_words(histo_desc(16'h7A01, 3, 1, 32'h100, 32'h0));
+    expect_engine(OP_HISTO, ST_DONE, 16'h7A01, ENG_HISTO, 32'h100);
+    wait_records();
+
+    // The averager's no-peak flag
+    stub_config(ENG_PRIMARY, 0, 20, ST_DONE, 6, 0, 1, 4'b1000);
+    client_bytes[DMA_AVERAGE] = 32'h1230;
+    push_desc_words(average_desc(16'h7A02, PAT_PRBS11, 1, 2, 32'h800, 32'h0));
+    expect_engine(OP_AVERAGE, ST_DONE, 16'h7A02, ENG_PRIMARY, 32'h800, 32'h1230, 4'b1000);
+    wait_records();
+    stub_config(ENG_PRIMARY, 0, 20, ST_NO_PROGRESS);
+    push_desc_words(average_desc(16'h7A03, PAT_PRBS11, 1, 2, 32'h800, 32'h0));
+    expect_engine(OP_AVERAGE, ST_NO_PROGRESS, 16'h7A03, ENG_PRIMARY, 32'h800);
+    wait_records();
+
+    // Stream ends that raise interrupts, and one that must not
+    client_error[DMA_STREAM] = 1'b0;
+    stub_config(ENG_STREAM, 0, 20, ST_TRUNCATED, 6, 0, 1);
+    push_desc_words(stream_desc(16'h7A04, 2, 32'h0, 32'h0));
+    expect_engine(OP_STREAM, ST_TRUNCATED, 16'h7A04, ENG_STREAM, 32'h0, 32'h340);
+    wait_records();
+    rd_check(12'h010, 32'h10);
+    check(irq, "TRUNCATED irq");
+    wr(12'h010, 32'h10);
+    stub_config(ENG_STREAM, 0, 20, ST_OVERRUN, 6, 0, 1);
+    push_desc_words(stream_desc(16'h7A05, 2, 32'h0, 32'h0));
+    expect_engine(OP_STREAM, ST_OVERRUN, 16'h7A05, ENG_STREAM, 32'h0, 32'h340);
+    wait_records();
+    rd_check(12'h010, 32'h20);
+    wr(12'h010, 32'h20);
+    stub_config(ENG_HISTO, 0, 20, ST_TRUNCATED);
+    client_error[DMA_HISTO] = 1'b0;
+    push_desc_words(histo_desc(16'h7A06, 3, 1, 32'h100, 32'h0));
+    expect_engine(OP_HISTO, ST_TRUNCATED, 16'h7A06, ENG_HISTO, 32'h100);
+    wait_records();
+    rd_check(12'h010, 32'h0);
+    do_reset();
+  endtask
+
+  task automatic test_reset_all_active();
+    $display("test: reset with all four engines active, access in the first cycle after");
+    do_reset();
+    wr(12'h018, 32'h2);
+    set_windows();
+    for (int e = 0; e < CMD_ENGINES; e++) stub_config(e, 1);
+    push_desc_words(average_desc(16'h8A00, PAT_PRBS7, 1, 1, 32'h0, 32'h0));
+    push_desc_words(scope_desc(16'h8A01, 8, 8, 0, 32'h0, 32'h0));
+    push_desc_words(stream_desc(16'h8A02, 0, 32'h0, 32'h0));
+    push_desc_words(histo_desc(16'h8A03, 0, 4, 32'h0, 32'h0));
+    push_desc_words(stream_desc(16'h8A04, 0, 32'h0, 32'h0));
+    wait_arms(ENG_HISTO, 1);
+    @(negedge clk);
+    read_gate = 1'b1;
+    idle(3);
+    check(ctx.average && ctx.engine[ENG_STREAM].own, "gate owned before the reset");
+    rec_ready_pct = 5;
+    stub_finish(ENG_CAPTURE);
+    idle(8);
+    check(rec_req.valid, "no record in flight at the reset");
+    access_first_cycle(12'h018, 32'h1, 12'h018, 32'h0, 5);
+    rec_ready_pct = 60;
+    stub_defaults();
+    win_base = '{default: '0};
+    check(!irq && !rec_req.valid && queue_empty && !ctx.average && !count_stop &&
+          ctx.engine == '0, "state after reset");
+    check(channel_id == 2'd1, "write in the first cycle after reset");
+    rd_check(12'h00C, 32'h10);
+    rd_check(12'h040, 32'h200);
+    idle(100);
+    check(records_seen == 0 && eng_cmd == '0, "record or command after reset");
+    gate_fall();
+
+    // Commands run as usual afterwards
+    wr(12'h018, 32'h2);
+    set_windows();
+    push_desc_words(stream_desc(16'h8B00, 1, 32'h0, 32'h0));
+    expect_engine(OP_STREAM, ST_DONE, 16'h8B00, ENG_STREAM, 32'h0);
+    wait_records();
+    do_reset();
+  endtask
+
   // -------------------------------------------------------------------------
   // Sequence
   // -------------------------------------------------------------------------
   initial begin
     model_reset();
+    stub_defaults();
     for (int i = 0; i < NUM_COUNTERS; i++) cnt_r[i] = '0;
     idle(2);
     test_first_cycle_after_reset();
@@ -1463,7 +2323,16 @@ module tb;
     test_aborts();
     test_abort_timing();
     test_reset_mid_traffic();
+    test_engine_dispatch();
+    test_gate_ownership();
+    test_defaults();
+    test_abort_all_engines();
+    test_ring_full();
+    test_record_fields();
+    test_reset_all_active();
     idle(20);
+    errors += u_primary_unit.protocol_errors + u_capture_unit.protocol_errors +
+              u_stream_unit.protocol_errors + u_histo_unit.protocol_errors;
     if (errors == 0 && expected.size() == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

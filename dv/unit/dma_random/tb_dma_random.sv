@@ -124,6 +124,10 @@ module tb;
   int                      sent              [DATA_CLIENTS];
   int                      written           [DATA_CLIENTS];
   bit                      closed            [DATA_CLIENTS];
+  bit                      discarded         [DATA_CLIENTS];
+  int                      aw_beats          [DATA_CLIENTS];
+  longint                  aw_allowed        [DATA_CLIENTS];
+  int                      discards;
   bit                      reg_error         [DATA_CLIENTS];
   logic   [          31:0] reg_bytes         [DATA_CLIENTS];
   int                      regions           [DATA_CLIENTS];
@@ -220,6 +224,9 @@ module tb;
       sent[c]      = 0;
       written[c]   = 0;
       closed[c]    = 1'b0;
+      discarded[c] = 1'b0;
+      aw_beats[c]  = 0;
+      aw_allowed[c] = -1;
       reg_error[c] = 1'b0;
       reg_bytes[c] = '0;
       reg_data[c].delete();
@@ -272,6 +279,14 @@ module tb;
     for (int c = 0; c < DATA_CLIENTS; c++) begin
       bit done_model;
       done_model = (state[c] == STATE_WAIT) && closed[c] && (written[c] == sent[c]);
+      // After a discard the dropping of unissued beats sets the cycle of done
+      if (discarded[c]) begin
+        done_model = rsp[c].done;
+        if (rsp[c].done && (written[c] != aw_beats[c] || aw_allowed[c] >= 0)) begin
+          fail($sformatf("client %0d done after a discard with %0d of %0d issued beats written",
+                         c, written[c], aw_beats[c]));
+        end
+      end
       if (rsp[c].done != done_model) begin
         fail($sformatf(
              "client %0d done %0b, model %0b (sent %0d written %0d)",
@@ -436,6 +451,13 @@ module tb;
         end
         rec_aw++;
       end else begin
+        if (discarded[burst.client]) begin
+          if (longint'(awaddr) != aw_allowed[burst.client]) begin
+            fail($sformatf("client %0d burst %h issued after its discard", burst.client, awaddr));
+          end
+          aw_allowed[burst.client] = -1;
+        end
+        aw_beats[burst.client] += burst.len;
         if (state[burst.client] == STATE_IDLE || burst.addr < reg_start[burst.client] ||
             burst.addr + burst.len > reg_start[burst.client] + sent[burst.client]) begin
           fail($sformatf(
@@ -480,6 +502,9 @@ module tb;
         sent[c]      = 0;
         written[c]   = 0;
         closed[c]    = 1'b0;
+        discarded[c] = 1'b0;
+        aw_beats[c]  = 0;
+        aw_allowed[c] = -1;
         reg_error[c] = 1'b0;
         reg_bytes[c] = '0;
         reg_data[c].delete();
@@ -491,8 +516,19 @@ module tb;
       if (req[c].close) begin
         closed[c] = 1'b1;
       end
+      // A burst already in the address stage may still go out
+      if (req[c].discard) begin
+        closed[c]     = 1'b1;
+        discarded[c]  = 1'b1;
+        aw_allowed[c] = -1;
+        if (awvalid && !awready && longint'(awaddr) >= window_base(c) &&
+            longint'(awaddr) < window_base(c) + window_size(c)) begin
+          aw_allowed[c] = longint'(awaddr);
+        end
+        discards++;
+      end
       if (rsp[c].done) begin
-        for (int k = 0; k < sent[c]; k++) begin
+        for (int k = 0; k < (discarded[c] ? written[c] : sent[c]); k++) begin
           longint addr;
           addr = reg_start[c] + k;
           if (!mem.exists(addr) || mem[addr] != reg_data[c][k]) begin
@@ -500,7 +536,7 @@ module tb;
                  "client %0d region beat %0d at %h missing or wrong at done", c, k, addr * 16));
           end
         end
-        if (rsp[c].bytes != 32'(16 * sent[c])) begin
+        if (!discarded[c] && rsp[c].bytes != 32'(16 * sent[c])) begin
           fail($sformatf("client %0d done with %0d bytes for %0d beats", c, rsp[c].bytes, sent[c]));
         end
         regions[c]++;
@@ -515,8 +551,9 @@ module tb;
 
   task automatic drive_clients();
     for (int c = 0; c < DATA_CLIENTS; c++) begin
-      req[c].open  <= 1'b0;
-      req[c].close <= 1'b0;
+      req[c].open    <= 1'b0;
+      req[c].close   <= 1'b0;
+      req[c].discard <= 1'b0;
       case (state[c])
         STATE_IDLE: begin
           if (delay[c] > 0) begin
@@ -549,6 +586,9 @@ module tb;
         STATE_CLOSE: begin
           if (delay[c] > 0) begin
             delay[c]--;
+          end else if ($urandom_range(0, 99) < 20) begin
+            req[c].discard <= 1'b1;
+            state[c] = STATE_WAIT;
           end else begin
             req[c].close <= 1'b1;
             state[c] = STATE_WAIT;
@@ -740,6 +780,7 @@ module tb;
     error_resps      = 0;
     full_refusals    = 0;
     most_outstanding = 0;
+    discards         = 0;
     regions          = '{0, 0, 0, 0};
     traffic_on       = 1'b0;
     host_slow        = 1'b0;
@@ -797,10 +838,10 @@ module tb;
     wait_quiet("high windows");
 
     $display(
-        "bursts %0d, most outstanding %0d, error responses %0d, record refusals while full %0d",
-        bursts_seen, most_outstanding, error_resps, full_refusals);
+        "bursts %0d, most outstanding %0d, error responses %0d, record refusals while full %0d, discards %0d",
+        bursts_seen, most_outstanding, error_resps, full_refusals, discards);
     if (bursts_seen < 1000 || most_outstanding < AXI_MAX_OUTSTANDING || error_resps == 0 ||
-        full_refusals == 0) begin
+        full_refusals == 0 || discards < 20) begin
       fail("traffic too thin to be a test");
     end
     if (errors == 0) begin

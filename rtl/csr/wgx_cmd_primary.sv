@@ -1,0 +1,412 @@
+// ---------------------------------------------------------------------------
+// wgx_cmd_primary.sv  Primary engine, measure and average
+// ---------------------------------------------------------------------------
+
+module wgx_cmd_primary
+  import wgx_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Dispatcher
+    input logic  i_arm,
+    input desc_t i_desc,
+    input logic  i_rise,
+    input logic  i_index,
+    input logic  i_abort,
+
+    // Setup
+    input  logic     [7:0] i_sync_fail_gates,
+    input  logic     [7:0] i_lock_fail_gates,
+    input  pattern_e       i_default_pattern,
+    input  target_e        i_default_target,
+    input  logic           i_default_eq_adapt,
+    input  logic           i_commit_pending,
+    output logic           o_commit,
+
+    // Statistics
+    input  logic          i_meas_done,
+    input  gate_summary_t i_gate_summary,
+    output logic          o_count_stop,
+
+    // Averager and its DMA client
+    output eng_cmd_t                  o_cmd,
+    input  eng_rsp_t                  i_rsp,
+    input  logic     [AXI_ADDR_W-1:0] i_window_base,
+    input  logic                      i_data_open,
+    input  logic                      i_data_error,
+    input  logic     [          31:0] i_data_bytes,
+
+    // Gate context
+    output logic                  o_ctx_measure,
+    output logic                  o_ctx_average,
+    output logic                  o_ctx_first,
+    output pattern_e              o_ctx_pattern,
+    output target_e               o_ctx_target,
+    output logic                  o_ctx_eq_adapt,
+    output logic      [CNT_W-1:0] o_ctx_bits,
+    output eng_gate_t             o_gate,
+
+    // Record
+    output logic                     o_busy,
+    output logic                     o_free,
+    output logic                     o_end,
+    output logic                     o_rec_ready,
+    input  logic                     i_rec_grant,
+    output status_e                  o_rec_status,
+    output logic                     o_rec_counters,
+    output logic    [           3:0] o_rec_flags,
+    output logic    [AXI_ADDR_W-1:0] o_rec_address,
+    output logic    [          31:0] o_rec_length,
+    output result_t                  o_rec_result
+);
+
+  localparam int RUN_W = 8;
+  localparam int INFLIGHT_W = 8;
+  localparam int FLAG_BUS_ERROR = 1;
+  // Cycles from the end of a measure to its record, covering the stop pulse
+  // register and the four cycles statistics needs to settle its counters.
+  localparam int SETTLE_CYCLES = 5;
+
+  typedef enum logic [2:0] {
+    PRI_IDLE,
+    PRI_ARMED,
+    PRI_ACTIVE,
+    PRI_SETTLE,
+    PRI_RECORD
+  } pri_state_e;
+
+  // -------------------------------------------------------------------------
+  // Declarations
+  // -------------------------------------------------------------------------
+  pri_state_e                     state_r;
+  logic                           average_r;
+  desc_t                          desc_r;
+  logic                           tag_r;
+  logic                           arm_r;
+  logic          [     CNT_W-1:0] bits_r;
+  status_e                        status_r;
+  logic                           counters_r;
+  logic          [           3:0] flags_r;
+  logic          [AXI_ADDR_W-1:0] address_r;
+  logic          [          31:0] length_r;
+  result_t                        result_r;
+  logic                           started_r;
+  logic                           index_seen_r;
+  logic                           opened_r;
+  logic                           abort_wait_r;
+  logic                           abort_sent_r;
+  logic                           aborting_r;
+  logic          [           2:0] settle_r;
+  logic          [     RUN_W-1:0] sync_run_r;
+  logic          [     RUN_W-1:0] lock_run_r;
+  logic          [     RUN_W-1:0] sync_limit_r;
+  logic          [     RUN_W-1:0] lock_limit_r;
+  logic          [INFLIGHT_W-1:0] inflight_r;
+  logic          [INFLIGHT_W-1:0] skip_r;
+  logic                           count_stop_r;
+
+  logic                           ctx_measure_r;
+  logic                           ctx_average_r;
+  logic                           ctx_first_r;
+  pattern_e                       ctx_pattern_r;
+  target_e                        ctx_target_r;
+  logic                           ctx_eq_adapt_r;
+  logic          [     CNT_W-1:0] ctx_bits_r;
+  logic                           ctx_tag_r;
+
+  desc_head_t                     arm_head;
+  desc_head_t                     head;
+  desc_channel_t                  chan;
+
+  assign arm_head = desc_head_t'(i_desc[0]);
+  assign head     = desc_head_t'(desc_r[0]);
+  assign chan     = desc_channel_t'(desc_r[1]);
+
+  // -------------------------------------------------------------------------
+  // Start and end conditions
+  // -------------------------------------------------------------------------
+  logic start;
+  logic summary_use;
+  logic sync_fail;
+  logic lock_fail;
+  logic end_now;
+  logic rise_measured;
+  logic rise_average;
+  logic unit_run;
+  logic abort_seen;
+  logic abort_pulse;
+  logic unit_done;
+  logic bus_error;
+
+  assign start = (state_r == PRI_ARMED) && i_rise && !i_abort && !abort_seen && !aborting_r &&
+                 (!head.wait_index || index_seen_r);
+
+  // Measure. A gate without a mark is a sync miss only, so it leaves the run
+  // of gates without lock as it is.
+  assign summary_use = !average_r && i_gate_summary.valid && (skip_r == '0) &&
+                       (state_r == PRI_ACTIVE);
+  assign sync_fail = summary_use && !i_gate_summary.sync_found && (sync_limit_r != '0) &&
+                     (sync_run_r + 1'b1 >= sync_limit_r);
+  assign lock_fail = summary_use &&
+                     (i_gate_summary.lock_fail ||
+                      (i_gate_summary.sync_found && !i_gate_summary.locked &&
+                       (lock_limit_r != '0) && (lock_run_r + 1'b1 >= lock_limit_r)));
+  assign end_now = !average_r && (state_r == PRI_ACTIVE) &&
+                   (i_meas_done || sync_fail || lock_fail || i_abort);
+  assign rise_measured = !average_r && i_rise && (start || (state_r == PRI_ACTIVE && !end_now));
+
+  // Average. The averager decides its end, and an abort reaches it one cycle
+  // after arm at the earliest.
+  assign unit_run = average_r && (state_r == PRI_ARMED || state_r == PRI_ACTIVE);
+  assign abort_seen = unit_run && (i_abort || abort_wait_r);
+  assign abort_pulse = abort_seen && !arm_r && !abort_sent_r && !i_rsp.done;
+  assign unit_done = unit_run && i_rsp.done;
+  assign rise_average = average_r && i_rise &&
+                        (start || (state_r == PRI_ACTIVE && !aborting_r && !abort_seen &&
+                                   !i_rsp.done));
+  assign bus_error = opened_r && i_data_error;
+
+  assign o_commit = start && head.commit_setup && i_commit_pending;
+
+  // -------------------------------------------------------------------------
+  // Command state
+  // -------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= PRI_IDLE;
+      average_r    <= 1'b0;
+      desc_r       <= '0;
+      tag_r        <= 1'b0;
+      arm_r        <= 1'b0;
+      bits_r       <= '0;
+      status_r     <= ST_DONE;
+      counters_r   <= 1'b0;
+      flags_r      <= '0;
+      address_r    <= '0;
+      length_r     <= '0;
+      result_r     <= '0;
+      started_r    <= 1'b0;
+      index_seen_r <= 1'b0;
+      opened_r     <= 1'b0;
+      abort_wait_r <= 1'b0;
+      abort_sent_r <= 1'b0;
+      aborting_r   <= 1'b0;
+      settle_r     <= '0;
+      sync_run_r   <= '0;
+      lock_run_r   <= '0;
+      sync_limit_r <= '0;
+      lock_limit_r <= '0;
+      count_stop_r <= 1'b0;
+    end else begin
+      arm_r        <= 1'b0;
+      started_r    <= start;
+      count_stop_r <= 1'b0;
+
+      // Limits are taken after a commit at the first gate has landed
+      if (started_r) begin
+        sync_limit_r <= i_sync_fail_gates;
+        lock_limit_r <= i_lock_fail_gates;
+      end
+
+      // Averager handshake
+      if (unit_run) begin
+        opened_r     <= opened_r || i_data_open;
+        abort_wait_r <= abort_seen && !abort_pulse && !i_rsp.done;
+        abort_sent_r <= abort_sent_r || abort_pulse;
+        aborting_r   <= aborting_r || abort_seen;
+      end
+      if (unit_done) begin
+        state_r <= PRI_RECORD;
+        status_r <= (i_rsp.status == ST_DONE && bus_error) ? ST_BUS_ERROR : i_rsp.status;
+        counters_r <= 1'b0;
+        flags_r <= i_rsp.flags;
+        flags_r[FLAG_BUS_ERROR] <= i_rsp.flags[FLAG_BUS_ERROR] || bus_error;
+        length_r <= opened_r ? i_data_bytes : '0;
+        result_r <= i_rsp.result;
+      end
+
+      case (state_r)
+        PRI_IDLE: begin
+          if (i_arm) begin
+            state_r      <= PRI_ARMED;
+            average_r    <= (arm_head.opcode == OP_AVERAGE);
+            arm_r        <= (arm_head.opcode == OP_AVERAGE);
+            desc_r       <= i_desc;
+            tag_r        <= !tag_r;
+            bits_r       <= {i_desc[3][CNT_W-33:0], i_desc[2]};
+            counters_r   <= 1'b0;
+            flags_r      <= '0;
+            length_r     <= '0;
+            result_r     <= '0;
+            index_seen_r <= 1'b0;
+            opened_r     <= 1'b0;
+            abort_wait_r <= 1'b0;
+            abort_sent_r <= 1'b0;
+            aborting_r   <= 1'b0;
+            address_r    <= '0;
+            if (arm_head.opcode == OP_AVERAGE) begin
+              address_r <= i_window_base + AXI_ADDR_W'({i_desc[4][31:8], 8'h00});
+            end
+          end
+        end
+        PRI_ARMED: begin
+          index_seen_r <= index_seen_r || i_index;
+          if (!average_r && i_abort) begin
+            state_r  <= PRI_RECORD;
+            status_r <= ST_ABORTED;
+          end else if (start && !unit_done) begin
+            state_r    <= PRI_ACTIVE;
+            counters_r <= !average_r;
+            sync_run_r <= '0;
+            lock_run_r <= '0;
+          end
+        end
+        PRI_ACTIVE: begin
+          if (summary_use) begin
+            sync_run_r <= i_gate_summary.sync_found ? '0 : sync_run_r + 1'b1;
+            if (i_gate_summary.sync_found) begin
+              lock_run_r <= i_gate_summary.locked ? '0 : lock_run_r + 1'b1;
+            end
+          end
+          // An end met in the cycle of an abort keeps its own status
+          if (end_now) begin
+            state_r      <= PRI_SETTLE;
+            settle_r     <= 3'(SETTLE_CYCLES);
+            count_stop_r <= !i_meas_done;
+            if (i_meas_done) begin
+              status_r <= ST_DONE;
+            end else if (sync_fail) begin
+              status_r <= ST_SYNC_FAIL;
+            end else if (lock_fail) begin
+              status_r <= ST_LOCK_FAIL;
+            end else begin
+              status_r <= ST_ABORTED;
+            end
+          end
+        end
+        PRI_SETTLE: begin
+          settle_r <= settle_r - 1'b1;
+          if (settle_r == 3'd1) begin
+            state_r <= PRI_RECORD;
+          end
+        end
+        PRI_RECORD: begin
+          if (i_rec_grant) begin
+            state_r <= PRI_IDLE;
+          end
+        end
+        default: state_r <= PRI_IDLE;
+      endcase
+    end
+  end
+
+  assign o_count_stop = count_stop_r;
+
+  // -------------------------------------------------------------------------
+  // Gate summaries in flight
+  // -------------------------------------------------------------------------
+  // Summaries arrive in gate order long after the gate rose. Those still owed
+  // to earlier commands when a measure starts are skipped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inflight_r <= '0;
+      skip_r     <= '0;
+    end else begin
+      inflight_r <= inflight_r + INFLIGHT_W'(rise_measured) - INFLIGHT_W'(i_gate_summary.valid);
+      if (start) begin
+        skip_r <= inflight_r - INFLIGHT_W'(i_gate_summary.valid);
+      end else if (i_gate_summary.valid && skip_r != '0) begin
+        skip_r <= skip_r - 1'b1;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Gate context
+  // -------------------------------------------------------------------------
+  // Gates that no measure or average owns take the DEFAULTS fields. A commit
+  // happens only at the start of a command, so the committed setup seen here
+  // is the one of the gate.
+  logic owned;
+
+  assign owned = rise_measured || rise_average;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_measure_r  <= 1'b0;
+      ctx_average_r  <= 1'b0;
+      ctx_first_r    <= 1'b0;
+      ctx_pattern_r  <= PAT_PRBS15;
+      ctx_target_r   <= TGT_EPR4;
+      ctx_eq_adapt_r <= 1'b0;
+      ctx_bits_r     <= '0;
+      ctx_tag_r      <= 1'b0;
+    end else if (i_rise) begin
+      ctx_measure_r <= rise_measured;
+      ctx_average_r <= rise_average;
+      ctx_first_r   <= start;
+      ctx_tag_r     <= tag_r;
+      if (owned) begin
+        ctx_pattern_r  <= chan.pattern;
+        ctx_target_r   <= chan.target;
+        ctx_eq_adapt_r <= chan.eq_adapt;
+        ctx_bits_r     <= average_r ? '0 : bits_r;
+      end else begin
+        ctx_pattern_r  <= i_default_pattern;
+        ctx_target_r   <= i_default_target;
+        ctx_eq_adapt_r <= i_default_eq_adapt;
+        ctx_bits_r     <= '0;
+      end
+    end
+  end
+
+  assign o_ctx_measure  = ctx_measure_r;
+  assign o_ctx_average  = ctx_average_r;
+  assign o_ctx_first    = ctx_first_r;
+  assign o_ctx_pattern  = ctx_pattern_r;
+  assign o_ctx_target   = ctx_target_r;
+  assign o_ctx_eq_adapt = ctx_eq_adapt_r;
+  assign o_ctx_bits     = ctx_bits_r;
+  assign o_gate.own     = ctx_measure_r || ctx_average_r;
+  assign o_gate.tag     = ctx_tag_r;
+
+  // -------------------------------------------------------------------------
+  // Outputs
+  // -------------------------------------------------------------------------
+  always_comb begin
+    o_cmd       = '0;
+    o_cmd.arm   = arm_r;
+    o_cmd.abort = abort_pulse;
+    o_cmd.tag   = tag_r;
+    o_cmd.desc  = desc_r;
+  end
+
+  // An abort is the end of an average for the record order, even though its
+  // record waits for the averager.
+  assign o_end = end_now || (!average_r && state_r == PRI_ARMED && i_abort) ||
+                 (abort_seen && !aborting_r) || (unit_done && !aborting_r && !abort_seen);
+  assign o_busy = (state_r != PRI_IDLE);
+  assign o_free = (state_r == PRI_IDLE);
+  assign o_rec_ready = (state_r == PRI_RECORD);
+  assign o_rec_status = status_r;
+  assign o_rec_counters = counters_r;
+  assign o_rec_flags = flags_r;
+  assign o_rec_address = address_r;
+  assign o_rec_length = length_r;
+  assign o_rec_result = result_r;
+
+  // -------------------------------------------------------------------------
+  // Assertions
+  // -------------------------------------------------------------------------
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm |-> state_r == PRI_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_grant |-> state_r == PRI_RECORD);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> i_commit_pending);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == PRI_ACTIVE && !average_r |-> counters_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp.done |-> unit_run);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd.abort |-> !o_cmd.arm);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd.abort |=> !o_cmd.abort);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rise_measured && rise_average));
+
+endmodule
