@@ -169,7 +169,9 @@ SYNTH_TOPS := wgx_csr:rtl/csr/csr.f wgx_cmd_queue:rtl/csr/csr.f wgx_cmd_ctrl:rtl
               wgx_timing:rtl/timing/timing.f wgx_repack:rtl/repack/repack.f \
               wgx_equalizer:rtl/equalizer/equalizer.f wgx_detector:rtl/detector/detector.f \
               wgx_sync:rtl/checker/checker.f wgx_checker:rtl/checker/checker.f \
-              wgx_stats:rtl/stats/stats.f wgx_dsa:$(DSA_LIST)
+              wgx_stats:rtl/stats/stats.f wgx_averager:rtl/averager/averager.f \
+              wgx_capture:rtl/capture/capture.f wgx_stream:rtl/stream/stream.f \
+              wgx_histo:rtl/histo/histo.f wgx_dsa:$(DSA_LIST)
 
 synth:
 	@failed=0; \

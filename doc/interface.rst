@@ -508,6 +508,10 @@ Cause Rule
 8     commit_setup is set on a scope, stream or histo
 ===== ====================================================================
 
+Rules 3 and 5 read the USER_LEN the command runs with: the shadow copy for a
+measure or average with commit_setup that is popped while SETUP_COMMIT is
+set, else the committed copy.
+
 In gates that no measure or average owns, the sample path takes its pattern,
 target and eq_adapt from the DEFAULTS fields of the committed setup, so a
 scope, stream or histo alone still has detected bits, a checker and error

@@ -103,3 +103,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/averager/wgx_averager.sv" -match "*'i_dm
 // The filter takes the repacked block whole, and its pass tag is carried
 // around the filter by the equalizer
 lint_off -rule UNUSEDSIGNAL -file "*rtl/equalizer/wgx_eq_fir.sv" -match "*'i_blk'*"
+
+// Engine slots of the dispatcher read only some fields of the descriptor head
+// and of the unit response, whose busy repeats what the slot already tracks
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/wgx_cmd_engine.sv" -match "*head'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/wgx_cmd_engine.sv" -match "*'i_rsp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/wgx_cmd_primary.sv" -match "*head'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/wgx_cmd_primary.sv" -match "*'chan'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/wgx_cmd_primary.sv" -match "*'i_rsp'*"
+// The per-gate measured flag is implied by the summary pulse
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/wgx_cmd_primary.sv" -match "*'i_gate_summary'*"
+// Data client requests are watched for their open pulse only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/wgx_cmd_ctrl.sv" -match "*'i_data_req'*"

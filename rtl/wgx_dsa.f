@@ -8,4 +8,8 @@
 -f rtl/detector/detector.f
 -f rtl/checker/checker.f
 -f rtl/stats/stats.f
+-f rtl/averager/averager.f
+-f rtl/capture/capture.f
+-f rtl/stream/stream.f
+-f rtl/histo/histo.f
 -f rtl/top/top.f

@@ -61,6 +61,7 @@ module wgx_dsa
   // -------------------------------------------------------------------------
   setup_t                           setup;
   logic                             commit_pending;
+  logic          [  USER_LEN_W-1:0] shadow_user_len;
   logic                             commit;
   logic          [             1:0] channel_id;
   gate_ctx_t                        ctx;
@@ -98,6 +99,13 @@ module wgx_dsa
   logic                             meas_done;
   gate_summary_t                    gate_summary;
   logic                             count_stop;
+  logic                             slip_unresolved;
+
+  eng_cmd_t      [ CMD_ENGINES-1:0] eng_cmd;
+  eng_rsp_t      [ CMD_ENGINES-1:0] eng_rsp;
+  logic          [             1:0] avg_quarter;
+  logic          [             6:0] user_raddr;
+  logic          [            31:0] user_rdata;
 
   fvec_t                            fe;
   tvec_t                            tv;
@@ -114,46 +122,47 @@ module wgx_dsa
   // Registers, queue and dispatch
   // -------------------------------------------------------------------------
   wgx_csr u_csr (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_axil_awvalid  (i_axil_awvalid),
-      .o_axil_awready  (o_axil_awready),
-      .i_axil_awaddr   (i_axil_awaddr),
-      .i_axil_awprot   (i_axil_awprot),
-      .i_axil_wvalid   (i_axil_wvalid),
-      .o_axil_wready   (o_axil_wready),
-      .i_axil_wdata    (i_axil_wdata),
-      .i_axil_wstrb    (i_axil_wstrb),
-      .o_axil_bvalid   (o_axil_bvalid),
-      .i_axil_bready   (i_axil_bready),
-      .o_axil_bresp    (o_axil_bresp),
-      .i_axil_arvalid  (i_axil_arvalid),
-      .o_axil_arready  (o_axil_arready),
-      .i_axil_araddr   (i_axil_araddr),
-      .i_axil_arprot   (i_axil_arprot),
-      .o_axil_rvalid   (o_axil_rvalid),
-      .i_axil_rready   (i_axil_rready),
-      .o_axil_rdata    (o_axil_rdata),
-      .o_axil_rresp    (o_axil_rresp),
-      .o_setup         (setup),
-      .o_commit_pending(commit_pending),
-      .i_commit        (commit),
-      .o_channel_id    (channel_id),
-      .o_push          (push),
-      .o_push_desc     (push_desc),
-      .o_abort         (abort),
-      .i_queue_full    (queue_full),
-      .i_queue_count   (queue_count),
-      .i_status        (status_word),
-      .i_irq_set       (irq_set),
-      .o_irq           (o_irq),
-      .i_counters      (counters),
-      .o_windows       (windows),
-      .i_ring_wr       (ring_wr),
-      .o_ring_rd       (ring_rd),
-      .o_user_we       (user_we),
-      .o_user_addr     (user_addr),
-      .o_user_wdata    (user_wdata)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_axil_awvalid   (i_axil_awvalid),
+      .o_axil_awready   (o_axil_awready),
+      .i_axil_awaddr    (i_axil_awaddr),
+      .i_axil_awprot    (i_axil_awprot),
+      .i_axil_wvalid    (i_axil_wvalid),
+      .o_axil_wready    (o_axil_wready),
+      .i_axil_wdata     (i_axil_wdata),
+      .i_axil_wstrb     (i_axil_wstrb),
+      .o_axil_bvalid    (o_axil_bvalid),
+      .i_axil_bready    (i_axil_bready),
+      .o_axil_bresp     (o_axil_bresp),
+      .i_axil_arvalid   (i_axil_arvalid),
+      .o_axil_arready   (o_axil_arready),
+      .i_axil_araddr    (i_axil_araddr),
+      .i_axil_arprot    (i_axil_arprot),
+      .o_axil_rvalid    (o_axil_rvalid),
+      .i_axil_rready    (i_axil_rready),
+      .o_axil_rdata     (o_axil_rdata),
+      .o_axil_rresp     (o_axil_rresp),
+      .o_setup          (setup),
+      .o_commit_pending (commit_pending),
+      .o_shadow_user_len(shadow_user_len),
+      .i_commit         (commit),
+      .o_channel_id     (channel_id),
+      .o_push           (push),
+      .o_push_desc      (push_desc),
+      .o_abort          (abort),
+      .i_queue_full     (queue_full),
+      .i_queue_count    (queue_count),
+      .i_status         (status_word),
+      .i_irq_set        (irq_set),
+      .o_irq            (o_irq),
+      .i_counters       (counters),
+      .o_windows        (windows),
+      .i_ring_wr        (ring_wr),
+      .o_ring_rd        (ring_rd),
+      .o_user_we        (user_we),
+      .o_user_addr      (user_addr),
+      .o_user_wdata     (user_wdata)
   );
 
   wgx_cmd_queue u_cmd_queue (
@@ -170,34 +179,39 @@ module wgx_dsa
   );
 
   wgx_cmd_ctrl u_cmd_ctrl (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_read_gate     (i_read_gate),
-      .i_index         (i_index),
-      .i_head_valid    (head_valid),
-      .i_head          (head_desc),
-      .o_pop           (pop),
-      .i_queue_count   (queue_count),
-      .i_abort_desc    (push_desc),
-      .i_windows       (windows),
-      .i_queue_empty   (queue_empty),
-      .i_abort         (abort),
-      .i_setup         (setup),
-      .i_commit_pending(commit_pending),
-      .o_commit        (commit),
-      .i_channel_id    (channel_id),
-      .o_ctx           (ctx),
-      .i_counters      (counters),
-      .i_saturated     (saturated),
-      .i_meas_done     (meas_done),
-      .i_gate_summary  (gate_summary),
-      .o_count_stop    (count_stop),
-      .o_rec_req       (rec_req),
-      .i_rec_rsp       (dma_rsp[DMA_RECORD]),
-      .i_ring_full     (ring_full),
-      .i_data_rsp      (dma_rsp[DMA_AVERAGE:DMA_STREAM]),
-      .o_status        (status_word),
-      .o_irq_set       (ctrl_irq_set)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_read_gate      (i_read_gate),
+      .i_index          (i_index),
+      .i_head_valid     (head_valid),
+      .i_head           (head_desc),
+      .o_pop            (pop),
+      .i_queue_count    (queue_count),
+      .i_abort_desc     (push_desc),
+      .i_windows        (windows),
+      .i_queue_empty    (queue_empty),
+      .i_abort          (abort),
+      .i_setup          (setup),
+      .i_commit_pending (commit_pending),
+      .i_shadow_user_len(shadow_user_len),
+      .o_commit         (commit),
+      .i_channel_id     (channel_id),
+      .o_ctx            (ctx),
+      .i_counters       (counters),
+      .i_saturated      (saturated),
+      .i_meas_done      (meas_done),
+      .i_gate_summary   (gate_summary),
+      .o_count_stop     (count_stop),
+      .o_rec_req        (rec_req),
+      .i_rec_rsp        (dma_rsp[DMA_RECORD]),
+      .i_ring_full      (ring_full),
+      .i_data_req       (dma_req[DMA_AVERAGE:DMA_STREAM]),
+      .i_data_rsp       (dma_rsp[DMA_AVERAGE:DMA_STREAM]),
+      .i_slip_unresolved(slip_unresolved),
+      .o_eng_cmd        (eng_cmd),
+      .i_eng_rsp        (eng_rsp),
+      .o_status         (status_word),
+      .o_irq_set        (ctrl_irq_set)
   );
 
   // -------------------------------------------------------------------------
@@ -220,6 +234,7 @@ module wgx_dsa
       .i_fe   (fe),
       .i_ctx  (ctx),
       .i_ted  (yblk),
+      .i_avg_quarter(avg_quarter),
       .o_tv   (tv),
       .o_probe(timing_probe)
   );
@@ -266,30 +281,95 @@ module wgx_dsa
       .i_user_we   (user_we),
       .i_user_addr (user_addr),
       .i_user_wdata(user_wdata),
+      .i_user_raddr(user_raddr),
+      .o_user_rdata(user_rdata),
       .o_chk       (cblk)
   );
 
   wgx_stats u_stats (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_chk            (cblk),
+      .i_err            (eblk),
+      .i_ctx            (ctx),
+      .i_stop           (count_stop),
+      .o_counters       (counters),
+      .o_saturated      (saturated),
+      .o_meas_done      (meas_done),
+      .o_gate_summary   (gate_summary),
+      .o_slip_unresolved(slip_unresolved)
+  );
+
+  // -------------------------------------------------------------------------
+  // Engines
+  // -------------------------------------------------------------------------
+  wgx_averager u_averager (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ctx       (ctx),
+      .i_align     (ablk),
+      .i_chk       (cblk),
+      .i_cmd       (eng_cmd[ENG_PRIMARY]),
+      .o_rsp       (eng_rsp[ENG_PRIMARY]),
+      .o_quarter   (avg_quarter),
+      .o_user_raddr(user_raddr),
+      .i_user_rdata(user_rdata),
+      .o_dma_req   (dma_req[DMA_AVERAGE]),
+      .i_dma_rsp   (dma_rsp[DMA_AVERAGE])
+  );
+
+  wgx_capture u_capture (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_chk         (cblk),
-      .i_err         (eblk),
       .i_ctx         (ctx),
-      .i_stop        (count_stop),
-      .o_counters    (counters),
-      .o_saturated   (saturated),
-      .o_meas_done   (meas_done),
-      .o_gate_summary(gate_summary)
+      .i_sample_valid(i_sample_valid),
+      .i_sample      (i_sample),
+      .i_read_gate   (i_read_gate),
+      .i_fe          (fe),
+      .i_rblk        (rblk),
+      .i_align       (ablk),
+      .i_err         (eblk),
+      .i_chk         (cblk),
+      .i_timing      (timing_probe),
+      .i_cmd         (eng_cmd[ENG_CAPTURE]),
+      .o_rsp         (eng_rsp[ENG_CAPTURE]),
+      .o_dma_req     (dma_req[DMA_CAPTURE]),
+      .i_dma_rsp     (dma_rsp[DMA_CAPTURE])
+  );
+
+  wgx_stream u_stream (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_ctx    (ctx),
+      .i_chk    (cblk),
+      .i_cmd    (eng_cmd[ENG_STREAM]),
+      .i_window (windows[DMA_STREAM]),
+      .o_rsp    (eng_rsp[ENG_STREAM]),
+      .o_dma_req(dma_req[DMA_STREAM]),
+      .i_dma_rsp(dma_rsp[DMA_STREAM])
+  );
+
+  wgx_histo u_histo (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ctx         (ctx),
+      .i_sample_valid(i_sample_valid),
+      .i_sample      (i_sample),
+      .i_read_gate   (i_read_gate),
+      .i_fe          (fe),
+      .i_rblk        (rblk),
+      .i_yblk        (yblk),
+      .i_err         (eblk),
+      .i_cmd         (eng_cmd[ENG_HISTO]),
+      .o_rsp         (eng_rsp[ENG_HISTO]),
+      .o_dma_req     (dma_req[DMA_HISTO]),
+      .i_dma_rsp     (dma_rsp[DMA_HISTO])
   );
 
   // -------------------------------------------------------------------------
   // DMA
   // -------------------------------------------------------------------------
-  // Stream, capture, histogram and averager clients are not in this build.
-  always_comb begin
-    dma_req             = '0;
-    dma_req[DMA_RECORD] = rec_req;
-  end
+  assign dma_req[DMA_RECORD] = rec_req;
 
   wgx_dma u_dma (
       .i_clk           (i_clk),
