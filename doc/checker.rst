@@ -2,6 +2,8 @@
 Sync, Checker and Statistics Details
 =====================================
 
+.. sectnum::
+
 This document records the choices the Wigtonix-DSA Instance Interface leaves
 to the sync mark detector (wgx_sync), the pattern checker (wgx_checker) and
 the statistics unit (wgx_stats). Everything else follows that document.
@@ -30,6 +32,22 @@ wgx_stats    5       Stop, counts and squares, events, sums
 wgx_stats    1       Counter update
 ============ ======= =========================================================
 
+The checker reads the gate context of a block in stage 2 and passes a copy
+along with the block, so stages 3 and 4 start from registers. The constants of the lock stage (verify_len
+less 0 to 8 bits, slip_threshold less 0 to 8 errors, slip_window less the bits
+after each lane) are formed one cycle ahead from the next block's context and
+bit count, and so are the lock mode and buffer fill that the next block starts
+from. Every run counter carries the lane at which it would reach verify_len in
+the next block. Each candidate next state is formed from registers and data,
+and the lock, loss and restart lanes only pick among them at the end of the
+cycle. After a restart the run counters keep their runs of at most seven bits,
+and the bits they still need are looked up at the start of the next block.
+
+The statistics unit forms the lanes kept by a lock failure, and the checked
+bits of the block, in the last cycle of the alignment with the equalizer, so
+the bits limit loop only compares and subtracts. A counter takes i_stop at the
+last multiplexer before its register.
+
 Sync Mark
 =========
 
@@ -45,6 +63,15 @@ neither data lanes nor a search.
 
 Checker
 =======
+
+Gates
+-----
+
+The sync unit and the checker run in every gate, whether a measure, an
+average or no command owns it. They use the pattern, mark and checker
+fields of the gate context as the dispatcher fills it, so a gate that no
+command owns locks, checks and flags errors on the default pattern. Only the
+statistics unit looks at the measure and average flags.
 
 Short Settings
 --------------
@@ -69,6 +96,24 @@ bit, and the count restarts after it. The count carries over from gate to
 gate until a gate with cmd_first reloads it. Gates with a sync miss have no
 data bits and leave it unchanged. After a failure the count starts again from
 zero with the next bit.
+
+User Pattern Read Port
+----------------------
+
+The averager reads the user pattern memory through a port of its own, which
+is kept apart from the reference fetch of the checker. The table lists its
+signals.
+
+================ ===== ========================================================
+Port             Bits  Meaning
+================ ===== ========================================================
+i_user_raddr     7     Word w of the user pattern memory
+o_user_rdata     32    Pattern bits 32w to 32w + 31, bit 32w in bit 0, valid
+                       in the cycle after i_user_raddr
+================ ===== ========================================================
+
+The port reads the memory as written, whatever USER_LEN is. A write and a
+read of the same word in one cycle return the old word.
 
 Output Fields
 -------------
@@ -97,10 +142,13 @@ lock_fail_lane   The lane of the bit at which the count reached the limit, 0
 Statistics
 ==========
 
-SLIPS counts the slip pulses with a nonzero or unresolved slip, and SLIP_NET
-adds the resolved slip sizes. ENERGY and MSE take yhat and e from i_err over
-the checked lanes of the matching block on i_chk, which must arrive
-ERR_LATENCY cycles earlier.
+Counters
+--------
+
+Only gates of a measure are counted. SLIPS counts the slip pulses with a
+nonzero or unresolved slip, and SLIP_NET adds the resolved slip sizes. ENERGY
+and MSE take yhat and e from i_err over the checked lanes of the matching
+block on i_chk, which must arrive ERR_LATENCY cycles earlier.
 
 In a measured gate, lock_fail ends the count at lock_fail_lane in the same
 way as the bits limit. The failing bit is the last one counted by any
@@ -118,8 +166,38 @@ in which the counters first include the block that caused them.
 A counter that saturates holds its limit until the next clear, and SLIP_NET
 holds whichever limit it reached. i_stop freezes all counters from the cycle
 in which it is seen, including blocks still in the pipeline, and suppresses
-o_meas_done. The next clear still clears them and ends the freeze.
+o_meas_done. The next clear still clears them and ends the freeze. The WIDTH
+parameter of wgx_stats sets the counter width for narrower instances and is
+48 in the product.
 
-o_gate_summary pulses only for gates with measure set, with measured set.
-The WIDTH parameter of wgx_stats sets the counter width for narrower
-instances and is 48 in the product.
+Unresolved Slip Flag
+--------------------
+
+o_slip_unresolved is set by a relock with an unresolved slip in a counted
+part of a measured gate, which is exactly a relock that SLIPS counts as
+unresolved. It stays set until the next clear, at the first block of the
+next measure, and it freezes with the counters under i_stop. It changes in
+the cycle in which the counters include the block of the relock. The
+dispatcher copies it into FLAGS bit 2 of the measure's record.
+
+Gate Summary
+------------
+
+o_gate_summary pulses once for every gate of a measure or an average, in the
+cycle in which the counters first include the last block of the gate. The
+table lists its fields.
+
+============ ==================================================================
+Field        Meaning
+============ ==================================================================
+valid        The summary of one gate is present in this cycle
+measured     The gate belongs to a measure, clear for a gate of an average
+sync_found   The sync unit found the mark in the gate
+locked       The checker was locked at some block of the gate
+lock_fail    The lock failure count reached lock_fail_bits in the gate
+============ ==================================================================
+
+A gate without a mark has no data bits, so its summary never shows locked or
+lock_fail. The run of gates without lock that ends a measure with LOCK_FAIL
+counts only gates with sync_found set. A gate without a mark is a sync miss
+only, and leaves that run as it was. The dispatcher keeps both runs.

@@ -12,6 +12,8 @@ module wgx_checker
     input  logic             i_user_we,
     input  logic      [ 6:0] i_user_addr,
     input  logic      [31:0] i_user_wdata,
+    input  logic      [ 6:0] i_user_raddr,
+    output logic      [31:0] o_user_rdata,
     output cblk_t            o_chk
 );
 
@@ -23,6 +25,26 @@ module wgx_checker
   localparam int ALIGNS = 2 * MAX_SLIP + 1;
   localparam int STATE_W = 31;
   localparam int MIN_SPAN = LANES;
+
+  // A wide value moved by a few bits: the low part takes the small operand
+  // and its carry or borrow picks the high part, which is stepped ahead.
+  function automatic logic [31:0] minus_small(logic [31:0] value, logic [COUNT_W-1:0] amount);
+    logic [COUNT_W:0] low;
+    low = {1'b0, value[COUNT_W-1:0]} - {1'b0, amount};
+    return {low[COUNT_W] ? value[31:COUNT_W] - 1'b1 : value[31:COUNT_W], low[COUNT_W-1:0]};
+  endfunction
+
+  function automatic logic [31:0] plus_step(logic [31:0] value, logic signed [5:0] amount);
+    logic signed [9:0] low;
+    low = $signed({2'b00, value[7:0]}) + 10'(amount);
+    if (low[9]) begin
+      return {value[31:8] - 1'b1, low[7:0]};
+    end else if (low[8]) begin
+      return {value[31:8] + 1'b1, low[7:0]};
+    end else begin
+      return {value[31:8], low[7:0]};
+    end
+  endfunction
 
   typedef struct packed {
     logic                  user;
@@ -74,6 +96,7 @@ module wgx_checker
     logic               sync_miss;
     logic [COUNT_W-1:0] offset;
     logic [COUNT_W-1:0] count;
+    logic [LANES-1:0]   lanes;
     logic [LANES-1:0]   packed_data;
   } stage_t;
 
@@ -103,8 +126,11 @@ module wgx_checker
       k1_nxt.count = k1_nxt.count + COUNT_W'(i_sync.data[j]);
     end
     k1_nxt.packed_data = i_sync.bits >> k1_nxt.offset;
+    // data lanes are one run, so the packed mask is the shifted data mask
+    k1_nxt.lanes = i_sync.data >> k1_nxt.offset;
     if (!i_sync.hdr.valid) begin
       k1_nxt.count = '0;
+      k1_nxt.lanes = '0;
     end
   end
 
@@ -135,6 +161,24 @@ module wgx_checker
   logic     [  LANES-1:0][COUNT_W-1:0] cand_err_count;
 
   assign k1_ctx = ctx_r[k1_r.hdr.tag];
+
+  // The context travels with the block from here on, so the lock decision
+  // starts from registers instead of a copy chosen by the tag.
+  chk_ctx_t k2_ctx_r;
+  chk_ctx_t k3_ctx_r;
+  logic     fail_reload_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      k2_ctx_r      <= '0;
+      k3_ctx_r      <= '0;
+      fail_reload_r <= 1'b0;
+    end else begin
+      k2_ctx_r      <= k1_ctx;
+      k3_ctx_r      <= k2_ctx_r;
+      fail_reload_r <= k2_r.hdr.valid && k2_r.hdr.first && k2_ctx_r.cmd_first;
+    end
+  end
 
   wgx_chk_prbs #(
       .HIST_W(HIST_W)
@@ -182,7 +226,7 @@ module wgx_checker
   logic        [   COUNT_W-1:0] lk_unlocked_before;
   logic        [   COUNT_W-1:0] lk_unlocked_after;
 
-  assign k2_ctx      = ctx_r[k2_r.hdr.tag];
+  assign k2_ctx      = k2_ctx_r;
   assign fetch_start = k2_r.hdr.valid && k2_r.hdr.first && k2_ctx.user;
   assign fetch_stop  = k2_r.hdr.valid && k2_r.hdr.first && !k2_ctx.user;
 
@@ -194,6 +238,8 @@ module wgx_checker
       .i_user_we    (i_user_we),
       .i_user_addr  (i_user_addr),
       .i_user_wdata (i_user_wdata),
+      .i_user_raddr (i_user_raddr),
+      .o_user_rdata (o_user_rdata),
       .i_start      (fetch_start),
       .i_stop       (fetch_stop),
       .i_user_len   (k2_ctx.user_len),
@@ -206,42 +252,46 @@ module wgx_checker
       .HIST_W (HIST_W),
       .CHUNK_W(CHUNK_W)
   ) u_lock (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_valid          (k2_r.hdr.valid),
-      .i_first          (k2_r.hdr.first),
-      .i_count          (k2_r.count),
-      .i_data           (k2_r.packed_data),
-      .i_user           (k2_ctx.user),
-      .i_pattern        (k2_ctx.pattern),
-      .i_verify_len     (k2_ctx.verify_len),
-      .i_slip_window    (k2_ctx.slip_window),
-      .i_slip_threshold (k2_ctx.slip_threshold),
-      .i_rx_window      (rx_window),
-      .i_inc            (inc),
-      .i_inc_count      (inc_count),
-      .i_first_reset    (first_reset),
-      .i_run_after      (run_after),
-      .i_cand_ref       (cand_ref),
-      .i_cand_err       (cand_err),
-      .i_cand_loss      (cand_loss),
-      .i_cand_err_count (cand_err_count),
-      .i_chunk_valid    (chunk_valid),
-      .i_chunk          (chunk),
-      .o_chunk_take     (chunk_take),
-      .o_checked        (lk_checked),
-      .o_error          (lk_error),
-      .o_locked         (lk_locked),
-      .o_lock_loss      (lk_loss),
-      .o_lock_now       (lk_lock_now),
-      .o_lock_lane      (lk_lock_lane),
-      .o_relock         (lk_relock),
-      .o_user_slip      (lk_user_slip),
-      .o_old_ref        (lk_old_ref),
-      .o_rx_window      (lk_rx_window),
-      .o_count_reset    (lk_count_reset),
-      .o_unlocked_before(lk_unlocked_before),
-      .o_unlocked_after (lk_unlocked_after)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_valid              (k2_r.hdr.valid),
+      .i_first              (k2_r.hdr.first),
+      .i_next_first         (k1_r.hdr.valid && k1_r.hdr.first),
+      .i_count              (k2_r.count),
+      .i_lanes              (k2_r.lanes),
+      .i_data               (k2_r.packed_data),
+      .i_user               (k2_ctx.user),
+      .i_slip_window        (k2_ctx.slip_window),
+      .i_next_count         (k1_r.count),
+      .i_next_pattern       (k1_ctx.pattern),
+      .i_next_verify_len    (k1_ctx.verify_len),
+      .i_next_slip_window   (k1_ctx.slip_window),
+      .i_next_slip_threshold(k1_ctx.slip_threshold),
+      .i_rx_window          (rx_window),
+      .i_inc                (inc),
+      .i_inc_count          (inc_count),
+      .i_first_reset        (first_reset),
+      .i_run_after          (run_after),
+      .i_cand_ref           (cand_ref),
+      .i_cand_err           (cand_err),
+      .i_cand_loss          (cand_loss),
+      .i_cand_err_count     (cand_err_count),
+      .i_chunk_valid        (chunk_valid),
+      .i_chunk              (chunk),
+      .o_chunk_take         (chunk_take),
+      .o_checked            (lk_checked),
+      .o_error              (lk_error),
+      .o_locked             (lk_locked),
+      .o_lock_loss          (lk_loss),
+      .o_lock_now           (lk_lock_now),
+      .o_lock_lane          (lk_lock_lane),
+      .o_relock             (lk_relock),
+      .o_user_slip          (lk_user_slip),
+      .o_old_ref            (lk_old_ref),
+      .o_rx_window          (lk_rx_window),
+      .o_count_reset        (lk_count_reset),
+      .o_unlocked_before    (lk_unlocked_before),
+      .o_unlocked_after     (lk_unlocked_after)
   );
 
   // -------------------------------------------------------------------------
@@ -256,7 +306,7 @@ module wgx_checker
   logic                                   slip_found;
   logic signed [                     4:0] prbs_slip;
 
-  assign k3_ctx = ctx_r[k3_r.hdr.tag];
+  assign k3_ctx = k3_ctx_r;
 
   always_comb begin
     logic [RX_W-1:0] rx_aligned;
@@ -296,38 +346,53 @@ module wgx_checker
   // -------------------------------------------------------------------------
   // fail_left_r is the number of data bits without lock still allowed
   // before the next lock failure. The bit that declares a lock still counts,
-  // and the count restarts after it.
+  // and the count restarts after it. A block holds at most eight such bits,
+  // so only a count below 16 can end in it, and the wide subtractions run
+  // beside the four-bit comparisons.
   logic [       31:0] fail_left_r;
-  logic [       31:0] fail_left_in;
-  logic [       31:0] fail_base;
+  logic [COUNT_W-1:0] fail_left_in;
+  logic [COUNT_W-1:0] fail_base;
   logic [COUNT_W-1:0] fail_bits;
+  logic               fail_in_small;
+  logic               fail_base_small;
+  logic               fail_limit_small;
   logic               fail_cross_before;
   logic               fail_cross;
   logic               fail_pulse;
+  logic [COUNT_W-1:0] fail_over;
   logic [       31:0] fail_left_nxt;
   logic [       31:0] fail_limit;
   logic [COUNT_W-1:0] fail_lane;
 
   assign fail_limit = k3_ctx.lock_fail_bits;
-  assign fail_left_in = (k3_r.hdr.valid && k3_r.hdr.first && k3_ctx.cmd_first) ? fail_limit
-                                                                               : fail_left_r;
-  assign fail_base = lk_count_reset ? fail_limit : fail_left_in;
+  assign fail_left_in = COUNT_W'(fail_reload_r ? fail_limit : fail_left_r);
+  assign fail_base = COUNT_W'((lk_count_reset || fail_reload_r) ? fail_limit : fail_left_r);
   assign fail_bits = lk_count_reset ? lk_unlocked_after : lk_unlocked_before;
 
-  // a lock in the block may end a count that crossed the limit before it
-  assign fail_cross_before = lk_lock_now && (32'(lk_unlocked_before) >= fail_left_in);
-  assign fail_cross = 32'(fail_bits) >= fail_base;
-  assign fail_pulse = k3_r.hdr.valid && (fail_limit != '0) && (fail_cross || fail_cross_before);
+  assign fail_limit_small = fail_limit[31:COUNT_W] == '0;
+  assign fail_in_small = fail_reload_r ? fail_limit_small : (fail_left_r[31:COUNT_W] == '0);
+  assign fail_base_small = (lk_count_reset || fail_reload_r) ? fail_limit_small
+                                                             : (fail_left_r[31:COUNT_W] == '0);
 
+  // a lock in the block may end a count that crossed the limit before it
+  assign fail_cross_before = lk_lock_now && fail_in_small && (lk_unlocked_before >= fail_left_in);
+  assign fail_cross = fail_base_small && (fail_bits >= fail_base);
+  assign fail_pulse = k3_r.hdr.valid && (fail_limit != '0) && (fail_cross || fail_cross_before);
+  assign fail_over = fail_bits - fail_base;
+
+  // the wide differences are formed from the limit and the register alike,
+  // and the base only picks one
   always_comb begin
-    logic [31:0] over;
-    over = 32'(fail_bits) - fail_base;
+    logic [31:0] from_limit;
+    logic [31:0] from_left;
+    from_limit = minus_small(fail_limit, fail_bits);
+    from_left  = minus_small(fail_left_r, fail_bits);
     if (!fail_cross) begin
-      fail_left_nxt = fail_base - 32'(fail_bits);
-    end else if (over >= fail_limit) begin
+      fail_left_nxt = (lk_count_reset || fail_reload_r) ? from_limit : from_left;
+    end else if (fail_limit_small && (fail_over >= COUNT_W'(fail_limit))) begin
       fail_left_nxt = 32'd1;
     end else begin
-      fail_left_nxt = fail_limit - over;
+      fail_left_nxt = minus_small(fail_limit, fail_over);
     end
   end
 
@@ -396,11 +461,15 @@ module wgx_checker
   // -------------------------------------------------------------------------
   // position_r is the pattern position of the next data bit. A resolved slip
   // moves it by -s from the block after the relock.
-  logic  [31:0] position_r;
-  logic  [31:0] position_in;
-  cblk_t        chk_nxt;
+  logic        [31:0] position_r;
+  logic        [31:0] position_in;
+  cblk_t              chk_nxt;
+  logic signed [ 5:0] step;
 
+  // the position moves by the data bits less a resolved slip, a small step
+  // that is formed before the wide add
   assign position_in = k4_r.chk.hdr.first ? '0 : position_r;
+  assign step        = 6'(k4_r.count) - 6'(k4_r.shift);
 
   always_comb begin
     chk_nxt          = k4_r.chk;
@@ -414,7 +483,7 @@ module wgx_checker
     end else begin
       o_chk <= chk_nxt;
       if (k4_r.chk.hdr.valid) begin
-        position_r <= position_in + 32'(k4_r.count) - 32'(k4_r.shift);
+        position_r <= plus_step(position_in, step);
       end
     end
   end

@@ -15,15 +15,21 @@ module wgx_chk_lock
     // block, lanes packed to the data bits
     input logic               i_valid,
     input logic               i_first,
+    input logic               i_next_first,
     input logic [COUNT_W-1:0] i_count,
+    input logic [  LANES-1:0] i_lanes,
     input logic [  LANES-1:0] i_data,
 
     // context of the block's gate
-    input logic            i_user,
-    input pattern_e        i_pattern,
-    input logic     [15:0] i_verify_len,
-    input logic     [15:0] i_slip_window,
-    input logic     [15:0] i_slip_threshold,
+    input logic        i_user,
+    input logic [15:0] i_slip_window,
+
+    // bit count and context of the next block
+    input logic     [COUNT_W-1:0] i_next_count,
+    input pattern_e               i_next_pattern,
+    input logic     [       15:0] i_next_verify_len,
+    input logic     [       15:0] i_next_slip_window,
+    input logic     [       15:0] i_next_slip_threshold,
 
     // PRBS summaries
     input logic [HIST_W+LANES-1:0]              i_rx_window,
@@ -63,8 +69,7 @@ module wgx_chk_lock
   localparam int OLD_W = HIST_W + 2 * LANES;
   localparam int FILL_W = $clog2(BUF_W + 1);
   localparam int ORIGIN = 2 * MAX_SLIP;
-  localparam int FILL_LIMIT = BUF_W - CHUNK_W - (MAX_SLIP - 1) - 7;
-  localparam int SHIFT_W = 6;
+  localparam int STEPS = LANES + 1;
 
   typedef enum logic [1:0] {
     MODE_SEARCH = 2'd0,
@@ -72,43 +77,213 @@ module wgx_chk_lock
     MODE_RELOCK = 2'd2
   } mode_e;
 
+  // A run counter as the bits it still needs, with the lane that reaches
+  // them in the next block decoded ahead. lane is zero when need is above
+  // one block.
+  typedef struct packed {
+    logic [15:0]      need;
+    logic [LANES-1:0] lane;
+  } run_t;
+
   // alignment tried at priority rank k: 0, -1, +1, -2, +2 and so on
   function automatic int rank_slip(int k);
     return (k % 2 == 1) ? -((k + 1) / 2) : (k / 2);
   endfunction
 
+  function automatic run_t make_run(logic [15:0] need);
+    run_t run;
+    run.need = need;
+    for (int j = 0; j < LANES; j++) begin
+      run.lane[j] = need == 16'(j + 1);
+    end
+    return run;
+  endfunction
+
+  function automatic logic [LANES-1:0] first_lane(logic [LANES-1:0] lanes);
+    logic [LANES-1:0] first;
+    for (int j = 0; j < LANES; j++) begin
+      first[j] = lanes[j] && ((lanes & LANES'((1 << j) - 1)) == '0);
+    end
+    return first;
+  endfunction
+
+  // lanes strictly after the marked one
+  function automatic logic [LANES-1:0] after_lane(logic [LANES-1:0] marked);
+    logic [LANES-1:0] after;
+    for (int j = 0; j < LANES; j++) begin
+      after[j] = (marked & LANES'((1 << j) - 1)) != '0;
+    end
+    return after;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] lane_index(logic [LANES-1:0] marked);
+    logic [COUNT_W-1:0] index;
+    index = '0;
+    for (int j = 0; j < LANES; j++) begin
+      index = index | (marked[j] ? COUNT_W'(j) : '0);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [LANES-1:0] lane_mark(logic [COUNT_W-1:0] index);
+    logic [LANES-1:0] marked;
+    for (int j = 0; j < LANES; j++) begin
+      marked[j] = index == COUNT_W'(j);
+    end
+    return marked;
+  endfunction
+
+  function automatic run_t pick_run(run_t [LANES:0] table_in, logic [COUNT_W-1:0] index);
+    run_t picked;
+    picked = '0;
+    for (int k = 0; k <= LANES; k++) begin
+      picked = picked | ((index == COUNT_W'(k)) ? table_in[k] : '0);
+    end
+    return picked;
+  endfunction
+
+  function automatic logic [15:0] pick_value(logic [LANES:0][15:0] table_in,
+                                             logic [COUNT_W-1:0] index);
+    logic [15:0] picked;
+    picked = '0;
+    for (int k = 0; k <= LANES; k++) begin
+      picked = picked | ((index == COUNT_W'(k)) ? table_in[k] : '0);
+    end
+    return picked;
+  endfunction
+
+  // ones of a block as a tree of adders, so counts up to each lane run side
+  // by side instead of in a chain
+  function automatic logic [COUNT_W-1:0] count_ones(logic [LANES-1:0] lanes);
+    logic [LANES/2-1:0][1:0] pair;
+    logic [LANES/4-1:0][2:0] quad;
+    for (int i = 0; i < LANES / 2; i++) begin
+      pair[i] = {1'b0, lanes[2*i]} + {1'b0, lanes[2*i+1]};
+    end
+    for (int i = 0; i < LANES / 4; i++) begin
+      quad[i] = {1'b0, pair[2*i]} + {1'b0, pair[2*i+1]};
+    end
+    return {1'b0, quad[0]} + {1'b0, quad[1]};
+  endfunction
+
+  function automatic logic [LANES-1:0] upto_lane(int j);
+    return LANES'((2 << j) - 1);
+  endfunction
+
+  // error counts are at most one block, so a limit is cut to four bits
+  function automatic logic [COUNT_W-1:0] limit4(logic [15:0] value);
+    return (value[15:COUNT_W] != '0) ? '1 : value[COUNT_W-1:0];
+  endfunction
+
   // -------------------------------------------------------------------------
   // State
   // -------------------------------------------------------------------------
-  mode_e                    mode_r;
-  logic  [      15:0]       need_r;
-  logic  [      15:0]       win_left_r;
-  logic  [      15:0]       budget_r;
-  logic  [HIST_W-1:0]       ref_r;
-  logic  [ALIGNS-1:0][15:0] align_need_r;
-  logic  [ BUF_W-1:0]       buf_r;
-  logic  [FILL_W-1:0]       fill_r;
+  mode_e                             mode_r;
+  run_t                              need_r;
+  logic                              need_restarted_r;
+  logic  [ COUNT_W-1:0]              need_run_r;
+  logic  [        15:0]              win_left_r;
+  logic  [        15:0]              budget_r;
+  logic  [  HIST_W-1:0]              ref_r;
+  run_t  [  ALIGNS-1:0]              align_r;
+  logic                              restarted_r;
+  logic  [  ALIGNS-1:0][COUNT_W-1:0] align_run_r;
+  logic  [  ALIGNS-1:0][  LANES-1:0] align_lane_r;
+  run_t  [  ALIGNS-1:0]              align_in;
+  logic  [   BUF_W-1:0]              ref_buf;
+  logic  [  FILL_W-1:0]              ref_fill;
 
-  logic                     first_blk;
-  mode_e                    mode_in;
-  logic  [      15:0]       need_in;
-  logic  [FILL_W-1:0]       fill_in;
-  logic  [ LANES-1:0]       lane_data;
-  logic  [ LANES-1:0]       received;
-  logic  [       2:0]       sel;
+  logic                              first_blk;
+  mode_e                             mode_in;
+  run_t                              need_in;
+  logic  [   LANES-1:0]              lane_data;
+  logic  [   LANES-1:0]              received;
+  logic  [PATTERNS-1:0]              pattern_mark;
+  logic  [ COUNT_W-1:0]              threshold4;
+  logic  [ COUNT_W-1:0]              reach4;
+
+  // Gate constants, verify_len less 0 to 8 bits, slip_threshold less 0 to 8
+  // errors, and slip_window less the bits after each lane
+  run_t  [   STEPS-1:0]              verify_less;
+  logic  [   LANES-1:0]              run_lane_ok;
+  logic  [   LANES-1:0][COUNT_W-1:0] run_lane;
+  logic  [   STEPS-1:0][       15:0] budget_less;
+  logic  [   LANES-1:0][       15:0] window_after;
+  logic  [   LANES-1:0][COUNT_W-1:0] tail_after;
 
   assign first_blk = i_valid && i_first;
-  assign mode_in   = first_blk ? MODE_SEARCH : mode_r;
-  assign need_in   = first_blk ? i_verify_len : need_r;
-  assign fill_in   = first_blk ? '0 : fill_r;
+  assign mode_in   = mode_r;
   assign received  = i_rx_window[HIST_W+:LANES];
-  assign sel       = (i_pattern <= PAT_PRBS31) ? 3'(i_pattern) : 3'd0;
+
+  // The constants of each block are formed a cycle ahead from the context
+  // and bit count of the next block, so the lock decision reads them from
+  // registers. A run of run_lane[j] bits reaches verify_len at lane j of the
+  // next block.
+  logic [LANES-1:0][COUNT_W-1:0] next_tail;
 
   always_comb begin
-    for (int j = 0; j < LANES; j++) begin
-      lane_data[j] = i_valid && (COUNT_W'(j) < i_count);
+    for (int a = 0; a < LANES; a++) begin
+      next_tail[a] = i_next_count - COUNT_W'(a) - COUNT_W'(1);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      threshold4   <= '0;
+      reach4       <= '0;
+      pattern_mark <= '0;
+      verify_less  <= '0;
+      budget_less  <= '0;
+      run_lane_ok  <= '0;
+      run_lane     <= '0;
+      tail_after   <= '0;
+      window_after <= '0;
+    end else begin
+      threshold4 <= limit4(i_next_slip_threshold);
+      for (int p = 0; p < PATTERNS; p++) begin
+        pattern_mark[p] <= (i_next_pattern == pattern_e'(p))
+                        || ((p == 0) && (i_next_pattern > PAT_PRBS31));
+      end
+      reach4 <= (i_next_slip_threshold >= 16'(LANES)) ? '1 : COUNT_W'(i_next_slip_threshold + 1'b1);
+      for (int k = 0; k < STEPS; k++) begin
+        verify_less[k] <= make_run(i_next_verify_len - 16'(k));
+        budget_less[k] <= i_next_slip_threshold - 16'(k);
+      end
+      for (int j = 0; j < LANES; j++) begin
+        run_lane_ok[j] <= i_next_verify_len <= 16'(j + LANES);
+        run_lane[j]    <= COUNT_W'(i_next_verify_len - 16'(j + 1));
+      end
+      for (int a = 0; a < LANES; a++) begin
+        tail_after[a]   <= next_tail[a];
+        window_after[a] <= i_next_slip_window - 16'(next_tail[a]);
+      end
+    end
+  end
+
+  // After a restart the need of the PRBS run, like those of the alignments,
+  // comes from the stored run.
+  always_comb begin
+    need_in = need_r;
+    if (need_restarted_r) begin
+      need_in.need = pick_run(verify_less, need_run_r).need;
+    end
+    if (first_blk) begin
+      need_in = verify_less[0];
+    end
+  end
+
+  // A restart stores the runs of the alignments, at most seven bits each,
+  // and the lanes at which they reach verify_len, beside the state. The next
+  // block chooses between the two by a register, and looks the needs up from
+  // the runs, where only the wide subtraction uses them.
+  always_comb begin
+    for (int s = 0; s < ALIGNS; s++) begin
+      align_in[s].lane = restarted_r ? align_lane_r[s] : align_r[s].lane;
+      align_in[s].need = restarted_r ? pick_run(verify_less, align_run_r[s]).need : align_r[s].need;
+    end
+  end
+
+  assign lane_data = i_lanes;
 
   // -------------------------------------------------------------------------
   // PRBS reference
@@ -131,11 +306,9 @@ module wgx_chk_lock
   end
 
   always_comb begin
-    old_ref = old_all[0];
-    for (int p = 1; p < PATTERNS; p++) begin
-      if (sel == 3'(p)) begin
-        old_ref = old_all[p];
-      end
+    old_ref = '0;
+    for (int p = 0; p < PATTERNS; p++) begin
+      old_ref = old_ref | (pattern_mark[p] ? old_all[p] : '0);
     end
   end
 
@@ -147,105 +320,88 @@ module wgx_chk_lock
   // Alignment s compares data lane j with the running reference s bits
   // earlier. Buffer bit ORIGIN is the reference of the next data bit.
   logic [ALIGNS-1:0][  LANES-1:0] mismatch;
-  logic [ALIGNS-1:0][COUNT_W-1:0] first_miss;
+  logic [ALIGNS-1:0][  LANES-1:0] miss_before;
   logic [ALIGNS-1:0][COUNT_W-1:0] trail_match;
-  logic [ALIGNS-1:0][COUNT_W-1:0] align_loss;
-  logic [ALIGNS-1:0][COUNT_W-1:0] align_errors;
+  logic [ALIGNS-1:0][  LANES-1:0] align_loss;
+  logic [ALIGNS-1:0][       15:0] align_budget;
 
   always_comb begin
-    logic [COUNT_W-1:0] acc;
+    logic [LANES-1:0] past_limit;
+    logic [LANES-1:0] miss_later;
     for (int s = -MAX_SLIP; s <= MAX_SLIP; s++) begin
       for (int j = 0; j < LANES; j++) begin
-        mismatch[s+MAX_SLIP][j] = lane_data[j] && (i_data[j] != buf_r[ORIGIN+j-s]);
+        mismatch[s+MAX_SLIP][j] = lane_data[j] && (i_data[j] != ref_buf[ORIGIN+j-s]);
       end
-      first_miss[s+MAX_SLIP] = COUNT_W'(LANES);
-      for (int j = LANES - 1; j >= 0; j--) begin
-        if (mismatch[s+MAX_SLIP][j]) begin
-          first_miss[s+MAX_SLIP] = COUNT_W'(j);
-        end
-      end
-      trail_match[s+MAX_SLIP] = '0;
+      // a mismatch at or before each lane, and at or after it
       for (int j = 0; j < LANES; j++) begin
-        if (mismatch[s+MAX_SLIP][j]) begin
-          trail_match[s+MAX_SLIP] = '0;
-        end else if (lane_data[j]) begin
-          trail_match[s+MAX_SLIP] = trail_match[s+MAX_SLIP] + COUNT_W'(1);
-        end
+        miss_before[s+MAX_SLIP][j] = (mismatch[s+MAX_SLIP] & upto_lane(j)) != '0;
+        miss_later[j]              = (mismatch[s+MAX_SLIP] & ~LANES'((1 << j) - 1)) != '0;
       end
-      acc                    = '0;
-      align_loss[s+MAX_SLIP] = COUNT_W'(LANES);
+      trail_match[s+MAX_SLIP] = count_ones(lane_data & ~miss_later);
       for (int j = 0; j < LANES; j++) begin
-        acc = acc + COUNT_W'(mismatch[s+MAX_SLIP][j]);
-        if (mismatch[s+MAX_SLIP][j] && (16'(acc) > i_slip_threshold)
-            && (align_loss[s+MAX_SLIP] == COUNT_W'(LANES))) begin
-          align_loss[s+MAX_SLIP] = COUNT_W'(j);
+        // Half of the alignments compare with a second copy of the limit,
+        // held as one more error, to share out its load. Synthesis would
+        // join two equal registers.
+        if (s < 0) begin
+          past_limit[j] = mismatch[s+MAX_SLIP][j] &&
+              (count_ones(mismatch[s+MAX_SLIP] & upto_lane(j)) > threshold4);
+        end else begin
+          past_limit[j] = mismatch[s+MAX_SLIP][j] &&
+              (count_ones(mismatch[s+MAX_SLIP] & upto_lane(j)) >= reach4);
         end
       end
-      align_errors[s+MAX_SLIP] = acc;
+      align_loss[s+MAX_SLIP]   = first_lane(past_limit);
+      align_budget[s+MAX_SLIP] = pick_value(budget_less, count_ones(mismatch[s+MAX_SLIP]));
     end
   end
 
   // -------------------------------------------------------------------------
   // Locked: loss-of-lock windows
   // -------------------------------------------------------------------------
-  logic [  LANES-1:0]              err_locked;
-  logic [  LANES-1:0][COUNT_W-1:0] err_prefix;
-  logic [COUNT_W-1:0]              err_total;
-  logic [COUNT_W-1:0]              err_bound;
-  logic                            win_small;
-  logic [COUNT_W-1:0]              win_lanes;
-  logic [  LANES-1:0]              over;
-  logic                            lk_loss;
-  logic [COUNT_W-1:0]              lk_lane;
-  logic                            crossing;
-  logic [       15:0]              lk_win_nxt;
-  logic [       15:0]              lk_budget_nxt;
+  // Lanes before win_lanes close the current window against budget_r, and
+  // the later lanes open the next one against slip_threshold.
+  logic [  LANES-1:0] err_locked;
+  logic               win_small;
+  logic [COUNT_W-1:0] win_lanes;
+  logic [COUNT_W-1:0] budget4;
+  logic [  LANES-1:0] in_next;
+  logic [  LANES-1:0] over;
+  logic [  LANES-1:0] lk_lane;
+  logic               lk_loss;
+  logic               crossing;
+  logic [COUNT_W-1:0] err_total;
+  logic [COUNT_W-1:0] err_next;
+  logic [       15:0] lk_win_nxt;
+  logic [       15:0] lk_budget_nxt;
 
   assign err_locked = i_user ? mismatch[MAX_SLIP] : ((received ^ ref_prbs) & lane_data);
   assign win_small  = win_left_r <= 16'(LANES);
   assign win_lanes  = COUNT_W'(win_left_r);
-
-  always_comb begin
-    logic [COUNT_W-1:0] acc;
-    acc = '0;
-    for (int j = 0; j < LANES; j++) begin
-      acc           = acc + COUNT_W'(err_locked[j]);
-      err_prefix[j] = acc;
-    end
-    err_total = acc;
-    err_bound = err_total;
-    if (win_small) begin
-      for (int j = 0; j < LANES; j++) begin
-        if (COUNT_W'(j + 1) == win_lanes) begin
-          err_bound = err_prefix[j];
-        end
-      end
-    end
-  end
+  assign budget4    = limit4(budget_r);
 
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
-      if (!win_small || (COUNT_W'(j) < win_lanes)) begin
-        over[j] = err_locked[j] && (16'(err_prefix[j]) > budget_r);
+      in_next[j] = win_small && (COUNT_W'(j) >= win_lanes);
+    end
+    for (int j = 0; j < LANES; j++) begin
+      if (in_next[j]) begin
+        over[j] = err_locked[j] && (count_ones(err_locked & in_next & upto_lane(j)) > threshold4);
       end else begin
-        over[j] = err_locked[j] && (16'(err_prefix[j] - err_bound) > i_slip_threshold);
+        over[j] = err_locked[j] && (count_ones(err_locked & upto_lane(j)) > budget4);
       end
     end
-    lk_lane = COUNT_W'(LANES);
-    for (int j = LANES - 1; j >= 0; j--) begin
-      if (over[j]) begin
-        lk_lane = COUNT_W'(j);
-      end
-    end
+    err_total = count_ones(err_locked);
+    err_next  = count_ones(err_locked & in_next);
   end
 
+  assign lk_lane  = first_lane(over);
   assign lk_loss  = |over;
   assign crossing = win_small && (i_count >= win_lanes);
 
   always_comb begin
     if (crossing) begin
       lk_win_nxt    = i_slip_window - 16'(i_count - win_lanes);
-      lk_budget_nxt = i_slip_threshold - 16'(err_total - err_bound);
+      lk_budget_nxt = pick_value(budget_less, err_next);
     end else begin
       lk_win_nxt    = win_left_r - 16'(i_count);
       lk_budget_nxt = budget_r - 16'(err_total);
@@ -255,218 +411,253 @@ module wgx_chk_lock
   // -------------------------------------------------------------------------
   // Search and relock: lock decision
   // -------------------------------------------------------------------------
-  logic [  LANES-1:0] prbs_lock_lanes;
-  logic               prbs_lock;
-  logic [COUNT_W-1:0] prbs_lane;
+  logic [LANES-1:0] prbs_hit;
+  logic [LANES-1:0] prbs_lane;
+  logic [LANES-1:0] prbs_loss;
 
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
-      prbs_lock_lanes[j] = i_inc[j] && (16'(i_inc_count[j]) == need_in)
-                        && (COUNT_W'(j) < i_first_reset);
-    end
-    prbs_lane = COUNT_W'(LANES);
-    for (int j = LANES - 1; j >= 0; j--) begin
-      if (prbs_lock_lanes[j]) begin
-        prbs_lane = COUNT_W'(j);
+      prbs_hit[j] = 1'b0;
+      for (int k = 0; k < LANES; k++) begin
+        prbs_hit[j] = prbs_hit[j] || (need_in.lane[k] && (i_inc_count[j] == COUNT_W'(k + 1)));
       end
+      prbs_hit[j] = prbs_hit[j] && i_inc[j] && (COUNT_W'(j) < i_first_reset);
+    end
+    prbs_lane = first_lane(prbs_hit);
+    prbs_loss = '0;
+    for (int a = 0; a < LANES; a++) begin
+      prbs_loss = prbs_loss | (prbs_lane[a] ? lane_mark(i_cand_loss[a]) : '0);
     end
   end
-
-  assign prbs_lock = |prbs_lock_lanes;
 
   // user pattern, first verification at alignment zero
-  logic               verify_lock;
-  logic               verify_fail;
-  logic [COUNT_W-1:0] verify_lane;
+  logic [LANES-1:0] verify_lane;
+  logic             verify_lock;
+  logic             verify_fail;
 
-  assign verify_lock = (need_in <= 16'(i_count)) && (16'(first_miss[MAX_SLIP]) >= need_in);
-  assign verify_fail = !verify_lock && (first_miss[MAX_SLIP] < i_count);
-  assign verify_lane = COUNT_W'(need_in - 16'(1));
+  assign verify_lane = need_in.lane & lane_data & ~miss_before[MAX_SLIP];
+  assign verify_lock = verify_lane != '0;
+  assign verify_fail = !verify_lock && (mismatch[MAX_SLIP] != '0);
 
   // user pattern relock over the alignments
-  logic [ ALIGNS-1:0][       15:0] align_in;
-  logic [ ALIGNS-1:0]              align_ready;
-  logic [ ALIGNS-1:0][COUNT_W-1:0] align_lane;
-  logic [  LANES-1:0]              lane_any;
-  logic                            relock_lock;
-  logic [COUNT_W-1:0]              relock_lane;
-  logic [        4:0]              relock_index;
+  logic [ALIGNS-1:0][LANES-1:0] align_ready;
+  logic [ LANES-1:0]            lane_any;
+  logic [ LANES-1:0]            relock_lane;
+  logic [ALIGNS-1:0]            relock_cand;
+  logic [ALIGNS-1:0]            relock_win;
+  logic                         relock_lock;
 
   always_comb begin
+    logic [ALIGNS-1:0] ranked;
+    logic [ALIGNS-1:0] ranked_win;
+    lane_any = '0;
     for (int s = 0; s < ALIGNS; s++) begin
-      align_in[s]    = align_need_r[s];
-      align_ready[s] = (align_in[s] <= 16'(i_count)) && (16'(first_miss[s]) >= align_in[s]);
-      align_lane[s]  = COUNT_W'(align_in[s] - 16'(1));
+      align_ready[s] = align_in[s].lane & lane_data & ~miss_before[s];
+      lane_any       = lane_any | align_ready[s];
     end
-    for (int j = 0; j < LANES; j++) begin
-      lane_any[j] = 1'b0;
-      for (int s = 0; s < ALIGNS; s++) begin
-        lane_any[j] = lane_any[j] || (align_ready[s] && (align_lane[s] == COUNT_W'(j)));
-      end
+    relock_lane = first_lane(lane_any);
+    for (int s = 0; s < ALIGNS; s++) begin
+      relock_cand[s] = (align_ready[s] & relock_lane) != '0;
     end
-    relock_lane = COUNT_W'(LANES);
-    for (int j = LANES - 1; j >= 0; j--) begin
-      if (lane_any[j]) begin
-        relock_lane = COUNT_W'(j);
-      end
+    for (int k = 0; k < ALIGNS; k++) begin
+      ranked[k] = relock_cand[rank_slip(k)+MAX_SLIP];
     end
-    relock_index = 5'(MAX_SLIP);
-    for (int k = ALIGNS - 1; k >= 0; k--) begin
-      if (align_ready[rank_slip(
-              k
-          )+MAX_SLIP] && (align_lane[rank_slip(
-              k
-          )+MAX_SLIP] == relock_lane)) begin
-        relock_index = 5'(rank_slip(k) + MAX_SLIP);
-      end
+    for (int k = 0; k < ALIGNS; k++) begin
+      ranked_win[k] = ranked[k] && ((ranked & ALIGNS'((1 << k) - 1)) == '0);
+    end
+    for (int k = 0; k < ALIGNS; k++) begin
+      relock_win[rank_slip(k)+MAX_SLIP] = ranked_win[k];
     end
   end
 
-  assign relock_lock = |lane_any;
+  assign relock_lock = lane_any != '0;
 
   // -------------------------------------------------------------------------
   // Block outcome
   // -------------------------------------------------------------------------
-  logic                      searching;
-  logic                      lock_now;
-  logic        [COUNT_W-1:0] lock_lane;
-  logic        [  LANES-1:0] lock_err;
-  logic        [COUNT_W-1:0] lock_loss_lane;
-  logic        [COUNT_W-1:0] lock_errors;
-  logic                      lock_lost_now;
-  logic                      restart;
-  logic        [COUNT_W-1:0] restart_lane;
-  logic        [  LANES-1:0] checked;
-  logic signed [        4:0] slip_now;
+  logic                    prbs_case;
+  logic                    verify_case;
+  logic                    relock_case;
+  logic                    locked_case;
+  logic                    lock_now;
+  logic        [LANES-1:0] lock_lane;
+  logic        [LANES-1:0] lock_row;
+  logic        [LANES-1:0] lock_loss;
+  logic        [     15:0] lock_budget;
+  logic                    lock_lost_now;
+  logic                    restart;
+  logic        [LANES-1:0] restart_lane;
+  logic        [LANES-1:0] checked;
+  logic signed [      4:0] slip_now;
 
-  assign searching = (mode_in == MODE_SEARCH) || (mode_in == MODE_RELOCK);
+  // Data lanes are clear in a block that is not valid, so the cases need no
+  // valid term of their own.
+  assign prbs_case   = !i_user && (mode_in != MODE_LOCKED);
+  assign verify_case = i_user && (mode_in == MODE_SEARCH);
+  assign relock_case = i_user && (mode_in == MODE_RELOCK);
+  assign locked_case = mode_in == MODE_LOCKED;
 
   always_comb begin
-    lock_now       = 1'b0;
-    lock_lane      = '0;
-    lock_err       = '0;
-    lock_loss_lane = COUNT_W'(LANES);
-    lock_errors    = '0;
-    slip_now       = '0;
-    if (i_valid && searching) begin
-      if (!i_user) begin
-        lock_now       = prbs_lock;
-        lock_lane      = prbs_lane;
-        lock_err       = i_cand_err[prbs_lane[2:0]];
-        lock_loss_lane = i_cand_loss[prbs_lane[2:0]];
-        lock_errors    = i_cand_err_count[prbs_lane[2:0]];
-      end else if (mode_in == MODE_SEARCH) begin
-        lock_now       = verify_lock;
-        lock_lane      = verify_lane;
-        lock_loss_lane = align_loss[MAX_SLIP];
-        lock_errors    = align_errors[MAX_SLIP];
-        for (int j = 0; j < LANES; j++) begin
-          lock_err[j] = mismatch[MAX_SLIP][j] && (COUNT_W'(j) > verify_lane);
-        end
-      end else begin
-        lock_now  = relock_lock;
-        lock_lane = relock_lane;
-        slip_now  = 5'(relock_index) - 5'(MAX_SLIP);
-        for (int s = 0; s < ALIGNS; s++) begin
-          if (relock_index == 5'(s)) begin
-            lock_loss_lane = align_loss[s];
-            lock_errors    = align_errors[s];
-            for (int j = 0; j < LANES; j++) begin
-              lock_err[j] = mismatch[s][j] && (COUNT_W'(j) > relock_lane);
-            end
-          end
+    lock_now    = 1'b0;
+    lock_lane   = '0;
+    lock_row    = '0;
+    lock_loss   = '0;
+    lock_budget = '0;
+    slip_now    = '0;
+    if (prbs_case) begin
+      lock_now  = prbs_hit != '0;
+      lock_lane = prbs_lane;
+      lock_loss = prbs_loss;
+      for (int a = 0; a < LANES; a++) begin
+        if (prbs_lane[a]) begin
+          lock_row    = lock_row | i_cand_err[a];
+          lock_budget = lock_budget | pick_value(budget_less, i_cand_err_count[a]);
         end
       end
     end
+    if (verify_case) begin
+      lock_now    = verify_lock;
+      lock_lane   = verify_lane;
+      lock_row    = mismatch[MAX_SLIP];
+      lock_loss   = align_loss[MAX_SLIP];
+      lock_budget = align_budget[MAX_SLIP];
+    end
+    if (relock_case) begin
+      lock_now  = relock_lock;
+      lock_lane = relock_lane;
+      for (int s = 0; s < ALIGNS; s++) begin
+        if (relock_win[s]) begin
+          lock_row    = lock_row | mismatch[s];
+          lock_loss   = lock_loss | align_loss[s];
+          lock_budget = lock_budget | align_budget[s];
+          slip_now    = slip_now | 5'(s - MAX_SLIP);
+        end
+      end
+    end
+    if (!lock_now) begin
+      lock_loss = '0;
+    end
   end
+
+  assign lock_lost_now = locked_case ? lk_loss : (lock_loss != '0);
 
   // lanes checked in this block, and where a search restarts
   always_comb begin
-    checked       = '0;
-    lock_lost_now = 1'b0;
-    restart       = 1'b0;
-    restart_lane  = '0;
-    if (i_valid && (mode_in == MODE_LOCKED)) begin
-      for (int j = 0; j < LANES; j++) begin
-        checked[j] = lane_data[j] && (COUNT_W'(j) <= lk_lane);
-      end
-      lock_lost_now = lk_loss;
-      restart       = lk_loss;
-      restart_lane  = lk_lane;
+    checked      = '0;
+    restart      = 1'b0;
+    restart_lane = '0;
+    if (locked_case) begin
+      checked      = lane_data & ~after_lane(lk_lane);
+      restart      = lk_loss;
+      restart_lane = lk_lane;
     end else if (lock_now) begin
-      for (int j = 0; j < LANES; j++) begin
-        checked[j] = lane_data[j] && (COUNT_W'(j) > lock_lane) && (COUNT_W'(j) <= lock_loss_lane);
-      end
-      lock_lost_now = lock_loss_lane < COUNT_W'(LANES);
-      restart       = lock_lost_now;
-      restart_lane  = lock_loss_lane;
-    end else if (i_valid && i_user && (mode_in == MODE_SEARCH) && verify_fail) begin
+      checked      = lane_data & after_lane(lock_lane) & ~after_lane(lock_loss);
+      restart      = lock_loss != '0;
+      restart_lane = lock_loss;
+    end else if (verify_case && verify_fail) begin
       restart      = 1'b1;
-      restart_lane = first_miss[MAX_SLIP];
+      restart_lane = first_lane(mismatch[MAX_SLIP]);
     end
   end
 
   // -------------------------------------------------------------------------
   // Next state
   // -------------------------------------------------------------------------
-  mode_e                     mode_nxt;
-  logic  [       15:0]       need_nxt;
-  logic  [       15:0]       win_left_nxt;
-  logic  [       15:0]       budget_nxt;
-  logic  [ HIST_W-1:0]       ref_nxt;
-  logic  [ ALIGNS-1:0][15:0] align_nxt;
-  logic  [COUNT_W-1:0]       tail;
-  logic  [COUNT_W-1:0]       lock_tail;
+  // Every candidate value is formed from registers and data before the late
+  // lock and restart lanes pick one of them.
+  logic  [COUNT_W-1:0]              need_restart;
+  logic  [  LANES-1:0]              need_restart_lane;
+  run_t                             need_search;
+  logic  [ ALIGNS-1:0][COUNT_W-1:0] align_restart;
+  logic  [ ALIGNS-1:0][  LANES-1:0] align_restart_lane;
+  run_t  [ ALIGNS-1:0]              align_search;
+  mode_e                            mode_nxt;
+  run_t                             need_nxt;
+  logic  [       15:0]              win_left_nxt;
+  logic  [       15:0]              budget_nxt;
+  run_t  [ ALIGNS-1:0]              align_nxt;
+  logic  [ HIST_W-1:0]              ref_nxt;
 
-  assign tail      = i_count - restart_lane - COUNT_W'(1);
-  assign lock_tail = i_count - lock_lane - COUNT_W'(1);
+  always_comb begin
+    need_restart = '0;
+    for (int b = 0; b < LANES; b++) begin
+      need_restart = need_restart | (restart_lane[b] ? i_run_after[b+1] : '0);
+    end
+    for (int j = 0; j < LANES; j++) begin
+      need_restart_lane[j] = run_lane_ok[j] && (need_restart == run_lane[j]);
+    end
+    if (!i_user && (i_first_reset < COUNT_W'(LANES))) begin
+      need_search = pick_run(verify_less, i_run_after[0]);
+    end else if (!i_user) begin
+      need_search = make_run(need_in.need - 16'(i_inc_count[LANES-1]));
+    end else begin
+      need_search = make_run(need_in.need - 16'(i_count));
+    end
+  end
+
+  always_comb begin
+    logic [COUNT_W-1:0] run;
+    logic [COUNT_W-1:0] kept;
+    for (int s = 0; s < ALIGNS; s++) begin
+      run = '0;
+      for (int b = 0; b < LANES; b++) begin
+        kept = (trail_match[s] < tail_after[b]) ? trail_match[s] : tail_after[b];
+        run  = run | (restart_lane[b] ? kept : '0);
+      end
+      align_restart[s] = run;
+      for (int j = 0; j < LANES; j++) begin
+        align_restart_lane[s][j] = run_lane_ok[j] && (run == run_lane[j]);
+      end
+      if (mismatch[s] != '0) begin
+        align_search[s] = pick_run(verify_less, trail_match[s]);
+      end else begin
+        align_search[s] = make_run(align_in[s].need - 16'(i_count));
+      end
+    end
+  end
 
   always_comb begin
     logic [HIST_W+LANES-1:0] seq;
+    logic [       LANES-1:0] cand;
     mode_nxt     = mode_in;
     need_nxt     = need_in;
     win_left_nxt = win_left_r;
     budget_nxt   = budget_r;
-    align_nxt    = align_in;
 
     if (restart) begin
       mode_nxt = MODE_RELOCK;
-      for (int b = 0; b < LANES; b++) begin
-        if (restart_lane == COUNT_W'(b)) begin
-          need_nxt = i_verify_len - 16'(i_run_after[b+1]);
-        end
-      end
-      for (int s = 0; s < ALIGNS; s++) begin
-        align_nxt[s] = i_verify_len - 16'((trail_match[s] < tail) ? trail_match[s] : tail);
-      end
+      need_nxt.lane = need_restart_lane;
     end else if (lock_now) begin
       mode_nxt     = MODE_LOCKED;
-      win_left_nxt = i_slip_window - 16'(lock_tail);
-      budget_nxt   = i_slip_threshold - 16'(lock_errors);
+      win_left_nxt = '0;
+      for (int a = 0; a < LANES; a++) begin
+        win_left_nxt = win_left_nxt | (lock_lane[a] ? window_after[a] : '0);
+      end
+      budget_nxt = lock_budget;
     end else if (mode_in == MODE_LOCKED) begin
       win_left_nxt = lk_win_nxt;
       budget_nxt   = lk_budget_nxt;
-    end else if (!i_user) begin
-      if (i_first_reset < COUNT_W'(LANES)) begin
-        need_nxt = i_verify_len - 16'(i_run_after[0]);
-      end else begin
-        need_nxt = need_in - 16'(i_inc_count[LANES-1]);
-      end
-    end else if (mode_in == MODE_SEARCH) begin
-      need_nxt = need_in - 16'(i_count);
-    end else begin
-      for (int s = 0; s < ALIGNS; s++) begin
-        if (first_miss[s] < i_count) begin
-          align_nxt[s] = i_verify_len - 16'(trail_match[s]);
-        end else begin
-          align_nxt[s] = align_in[s] - 16'(i_count);
-        end
+    end else if (!i_user || (mode_in == MODE_SEARCH)) begin
+      need_nxt = need_search;
+    end
+
+    // A relock without a lock moves the alignments on. After a restart the
+    // next block takes the stored runs and lanes instead, so the late
+    // restart selects none of these bits.
+    for (int s = 0; s < ALIGNS; s++) begin
+      align_nxt[s] = align_in[s];
+      if (relock_case && !relock_lock) begin
+        align_nxt[s] = align_search[s];
       end
     end
 
     // the reference runs on, or restarts from the received bits at a lock
+    cand = '0;
+    for (int a = 0; a < LANES; a++) begin
+      cand = cand | (prbs_lane[a] ? i_cand_ref[a] : '0);
+    end
     if (lock_now && !i_user) begin
-      seq = {i_cand_ref[lock_lane[2:0]], i_rx_window[HIST_W-1:0]};
+      seq = {cand, i_rx_window[HIST_W-1:0]};
     end else begin
       seq = old_ref[HIST_W+LANES-1:0];
     end
@@ -476,63 +667,75 @@ module wgx_chk_lock
   // -------------------------------------------------------------------------
   // Reference buffer
   // -------------------------------------------------------------------------
-  logic                      take;
-  logic        [  BUF_W-1:0] joined;
-  logic        [ FILL_W-1:0] joined_fill;
-  logic signed [SHIFT_W-1:0] shift;
-  logic        [  BUF_W-1:0] buf_nxt;
-  logic        [ FILL_W-1:0] fill_nxt;
-
-  assign take = i_chunk_valid && !first_blk && (fill_in <= FILL_W'(FILL_LIMIT));
+  logic [ALIGNS-1:0] slice_sel;
 
   always_comb begin
-    logic [BUF_W-1:0] kept;
-    for (int i = 0; i < BUF_W; i++) begin
-      kept[i] = buf_r[i] && (FILL_W'(i) < fill_in);
-    end
-    joined      = kept | (take ? (BUF_W'(i_chunk) << fill_in) : '0);
-    joined_fill = fill_in + (take ? FILL_W'(CHUNK_W) : '0);
-    shift       = i_valid ? SHIFT_W'(i_count) : '0;
-    if (i_user && (mode_in == MODE_RELOCK) && lock_now) begin
-      shift = shift - SHIFT_W'(slip_now);
-    end
-    if (shift >= 0) begin
-      buf_nxt  = joined >> shift;
-      fill_nxt = (FILL_W'(shift) > joined_fill) ? '0 : joined_fill - FILL_W'(shift);
-    end else begin
-      buf_nxt  = joined << (-shift);
-      fill_nxt = joined_fill + FILL_W'(-shift);
+    for (int s = 0; s < ALIGNS; s++) begin
+      slice_sel[s] = (relock_case && relock_lock) ? relock_win[s] : (s == MAX_SLIP);
     end
   end
 
-  assign o_chunk_take = take;
+  wgx_chk_refbuf #(
+      .CHUNK_W (CHUNK_W),
+      .BUF_W   (BUF_W),
+      .MAX_SLIP(MAX_SLIP)
+  ) u_refbuf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_first      (first_blk),
+      .i_count      (i_count),
+      .i_next_first (i_next_first),
+      .i_next_count (i_next_count),
+      .i_chunk_valid(i_chunk_valid),
+      .i_chunk      (i_chunk),
+      .o_chunk_take (o_chunk_take),
+      .i_slice      (slice_sel),
+      .o_buf        (ref_buf),
+      .o_fill       (ref_fill)
+  );
 
   // -------------------------------------------------------------------------
   // Registers
   // -------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_r       <= MODE_SEARCH;
-      need_r       <= '0;
-      win_left_r   <= '0;
-      budget_r     <= '0;
-      ref_r        <= '0;
-      align_need_r <= '0;
-      buf_r        <= '0;
-      fill_r       <= '0;
+      mode_r           <= MODE_SEARCH;
+      need_r           <= '0;
+      need_restarted_r <= 1'b0;
+      need_run_r       <= '0;
+      win_left_r       <= '0;
+      budget_r         <= '0;
+      ref_r            <= '0;
+      align_r          <= '0;
+      restarted_r      <= 1'b0;
+      align_run_r      <= '0;
+      align_lane_r     <= '0;
     end else begin
-      buf_r  <= buf_nxt;
-      fill_r <= fill_nxt;
+      // the mode is that of the next block, which starts a search when it
+      // opens a gate
+      if (i_next_first) begin
+        mode_r <= MODE_SEARCH;
+      end else if (i_valid) begin
+        mode_r <= mode_nxt;
+      end
       if (i_valid) begin
-        mode_r       <= mode_nxt;
-        need_r       <= need_nxt;
-        win_left_r   <= win_left_nxt;
-        budget_r     <= budget_nxt;
-        ref_r        <= ref_nxt;
-        align_need_r <= align_nxt;
+        need_r           <= need_nxt;
+        need_restarted_r <= restart;
+        need_run_r       <= need_restart;
+        win_left_r       <= win_left_nxt;
+        budget_r         <= budget_nxt;
+        ref_r            <= ref_nxt;
+        align_r          <= align_nxt;
+        restarted_r      <= restart;
+        align_run_r      <= align_restart;
+        align_lane_r     <= align_restart_lane;
       end
     end
   end
+
+  logic [COUNT_W-1:0] tail;
+
+  assign tail = i_count - lane_index(restart_lane) - COUNT_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -551,22 +754,22 @@ module wgx_chk_lock
       o_unlocked_after  <= '0;
     end else begin
       o_checked   <= checked;
-      o_error     <= checked & ((mode_in == MODE_LOCKED) ? err_locked : lock_err);
-      o_locked    <= i_valid && ((mode_in == MODE_LOCKED) || lock_now);
+      o_error     <= checked & (locked_case ? err_locked : lock_row);
+      o_locked    <= (i_valid && locked_case) || lock_now;
       o_lock_loss <= lock_lost_now;
       o_lock_now  <= lock_now;
-      o_lock_lane <= lock_lane[2:0];
+      o_lock_lane <= LANE_IDX_W'(lane_index(lock_lane));
       o_relock    <= lock_now && (mode_in == MODE_RELOCK);
       o_user_slip <= slip_now;
       o_old_ref   <= old_ref;
       o_rx_window <= i_rx_window;
-      if (i_valid && (mode_in == MODE_LOCKED)) begin
+      if (i_valid && locked_case) begin
         o_count_reset     <= 1'b1;
         o_unlocked_before <= '0;
         o_unlocked_after  <= lock_lost_now ? tail : '0;
       end else if (lock_now) begin
         o_count_reset     <= 1'b1;
-        o_unlocked_before <= lock_lane + COUNT_W'(1);
+        o_unlocked_before <= lane_index(lock_lane) + COUNT_W'(1);
         o_unlocked_after  <= lock_lost_now ? tail : '0;
       end else begin
         o_count_reset     <= 1'b0;
@@ -582,25 +785,28 @@ module wgx_chk_lock
   // A PRBS lock is never taken on the lock-up state of the generator.
   logic [30:0] lock_state;
 
-  assign lock_state = 31'(i_rx_window >> (6'(HIST_W - 31) + 6'(prbs_lane)));
+  assign lock_state = 31'(i_rx_window >> (6'(HIST_W - 31) + 6'(lane_index(prbs_lane))));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lock_now && !i_user) || (|lock_state));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(lock_now && !i_user) || i_inc[prbs_lane[2:0]]);
+    !(lock_now && !i_user) || ((i_inc & prbs_lane) != '0));
 
   // a clean run of verify_len predictions always declares the lock
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_valid && searching && !i_user && (i_first_reset == COUNT_W'(LANES))
-      && (need_in <= 16'(i_inc_count[LANES-1]))) || lock_now);
+    !(i_valid && prbs_case && (i_first_reset == COUNT_W'(LANES))
+      && (need_in.need <= 16'(i_inc_count[LANES-1]))) || lock_now);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_valid && !i_first && (mode_r == MODE_LOCKED)) || (win_left_r != '0));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_valid && i_user && (i_count != '0)) || (fill_r >= FILL_W'(2 * ORIGIN)));
+    !(i_valid && i_user && (i_count != '0)) || (ref_fill >= FILL_W'(2 * ORIGIN)));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= FILL_W'(BUF_W));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lock_lane & (lock_lane - 1'b1)) == '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (relock_win & (relock_win - 1'b1)) == '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_valid && !i_first) || (mode_r != MODE_LOCKED) || !lock_now);

@@ -12,6 +12,8 @@ module wgx_chk_user
     input  logic                  i_user_we,
     input  logic [           6:0] i_user_addr,
     input  logic [          31:0] i_user_wdata,
+    input  logic [           6:0] i_user_raddr,
+    output logic [          31:0] o_user_rdata,
     input  logic                  i_start,
     input  logic                  i_stop,
     input  logic [USER_LEN_W-1:0] i_user_len,
@@ -36,6 +38,11 @@ module wgx_chk_user
     if (i_user_we) begin
       mem_r[i_user_addr] <= i_user_wdata;
     end
+  end
+
+  // read port for the averager, apart from the fetch
+  always_ff @(posedge i_clk) begin
+    o_user_rdata <= mem_r[i_user_raddr];
   end
 
   // -------------------------------------------------------------------------
@@ -107,12 +114,21 @@ module wgx_chk_user
   logic [WORD_IDX_W-1:0] word_hi;
   logic [       POS_W:0] room;
 
+  // The first chunk of a stream is the last chunk of the period, so the
+  // fetch after it is at position 0 and the chunk has room for all its bits.
   assign issue_pos = i_start ? period_in - POS_W'(CHUNK_W) : fetch_r;
-  assign issue_sum = (POS_W + 1)'(issue_pos) + (POS_W + 1)'(CHUNK_W);
-  assign issue_next = (issue_sum >= (POS_W + 1)'(i_start ? period_in : period_r))
-                    ? POS_W'(issue_sum - (POS_W + 1)'(i_start ? period_in : period_r))
-                    : POS_W'(issue_sum);
-  assign room = (POS_W + 1)'(i_start ? period_in : period_r) - (POS_W + 1)'(issue_pos);
+  assign issue_sum = (POS_W + 1)'(fetch_r) + (POS_W + 1)'(CHUNK_W);
+  always_comb begin
+    if (i_start) begin
+      issue_next = '0;
+    end else if (issue_sum >= (POS_W + 1)'(period_r)) begin
+      issue_next = POS_W'(issue_sum - (POS_W + 1)'(period_r));
+    end else begin
+      issue_next = POS_W'(issue_sum);
+    end
+  end
+
+  assign room = i_start ? (POS_W + 1)'(CHUNK_W) : (POS_W + 1)'(period_r) - (POS_W + 1)'(fetch_r);
 
   assign advance2 = !f2_valid_r || i_chunk_take;
   assign advance1 = !f1_valid_r || advance2;

@@ -16,6 +16,7 @@ module wgx_stats
     output counters_t                        o_counters,
     output logic          [NUM_COUNTERS-1:0] o_saturated,
     output logic                             o_meas_done,
+    output logic                             o_slip_unresolved,
     output gate_summary_t                    o_gate_summary
 );
 
@@ -28,6 +29,7 @@ module wgx_stats
 
   typedef struct packed {
     logic             measure;
+    logic             average;
     logic             cmd_first;
     logic [CNT_W-1:0] bits_limit;
     logic [GAP_W-1:0] event_gap;
@@ -44,6 +46,7 @@ module wgx_stats
       ctx_r[1] <= '0;
     end else if (i_chk.hdr.valid && i_chk.hdr.first) begin
       ctx_r[i_chk.hdr.tag].measure    <= i_ctx.measure;
+      ctx_r[i_chk.hdr.tag].average    <= i_ctx.average;
       ctx_r[i_chk.hdr.tag].cmd_first  <= i_ctx.cmd_first;
       ctx_r[i_chk.hdr.tag].bits_limit <= i_ctx.bits_limit;
       ctx_r[i_chk.hdr.tag].event_gap  <= i_ctx.setup.event_gap;
@@ -69,6 +72,51 @@ module wgx_stats
   end
 
   // -------------------------------------------------------------------------
+  // Lane masks ahead of stage 1
+  // -------------------------------------------------------------------------
+  // The gate context, the lanes a lock failure keeps and the checked bits
+  // before each lane are formed one cycle ahead, so the bits limit loop of
+  // stage 1 only compares and subtracts.
+  typedef struct packed {
+    stats_ctx_t                    ctx;
+    logic [LANES-1:0]              fail_keep;
+    logic [COUNT_W-1:0]            checked_count;
+    logic [LANES-1:0][COUNT_W-1:0] checked_before;
+    logic [LANES-1:0]              last_checked;
+  } pre_t;
+
+  pre_t pre_nxt;
+  pre_t pre_r;
+
+  always_comb begin
+    logic [   COUNT_W-1:0] seen;
+    logic [     LANES-1:0] checked;
+    logic                  fail;
+    logic [LANE_IDX_W-1:0] fail_lane;
+    checked     = chk_d_r[ERR_LATENCY-2].checked;
+    fail        = chk_d_r[ERR_LATENCY-2].lock_fail;
+    fail_lane   = chk_d_r[ERR_LATENCY-2].lock_fail_lane;
+    pre_nxt     = '0;
+    pre_nxt.ctx = ctx_r[chk_d_r[ERR_LATENCY-2].hdr.tag];
+    seen        = '0;
+    for (int j = 0; j < LANES; j++) begin
+      pre_nxt.fail_keep[j] = !fail || (LANE_IDX_W'(j) <= fail_lane);
+      pre_nxt.checked_before[j] = seen;
+      pre_nxt.last_checked[j] = checked[j] && ((checked >> (j + 1)) == '0);
+      seen = seen + COUNT_W'(checked[j]);
+      pre_nxt.checked_count = pre_nxt.checked_count + COUNT_W'(checked[j] && pre_nxt.fail_keep[j]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pre_r <= '0;
+    end else begin
+      pre_r <= pre_nxt;
+    end
+  end
+
+  // -------------------------------------------------------------------------
   // Stage 1: gating and exact stop
   // -------------------------------------------------------------------------
   typedef struct packed {
@@ -86,6 +134,7 @@ module wgx_stats
     logic                     lock_loss;
     logic                     slip;
     logic signed [SLIP_W-1:0] slip_net;
+    logic                     unresolved;
     logic                     close;
     logic [GAP_W-1:0]         event_gap;
     yhat_t [LANES-1:0]        yhat;
@@ -93,33 +142,29 @@ module wgx_stats
     gate_summary_t            summary;
   } p1_t;
 
-  cblk_t                    blk;
-  stats_ctx_t               blk_ctx;
-  logic       [  CNT_W-1:0] left_r;
-  logic                     done_r;
-  logic                     found_r;
-  logic                     locked_r;
-  logic                     failed_r;
-  logic       [  CNT_W-1:0] left_in;
-  logic                     done_in;
-  logic                     clear;
-  logic                     counting;
-  logic                     fail_now;
-  logic       [  LANES-1:0] fail_keep;
-  logic       [  LANES-1:0] fail_checked;
-  logic       [COUNT_W-1:0] checked_count;
-  logic                     stop_now;
-  logic                     end_now;
-  logic       [  LANES-1:0] keep;
-  logic       [  LANES-1:0] last_checked;
-  logic                     found_acc;
-  logic                     locked_acc;
-  logic                     failed_acc;
-  p1_t                      p1_nxt;
-  p1_t                      p1_r;
+  cblk_t                  blk;
+  stats_ctx_t             blk_ctx;
+  logic       [CNT_W-1:0] left_r;
+  logic                   done_r;
+  logic                   found_r;
+  logic                   locked_r;
+  logic                   failed_r;
+  logic       [CNT_W-1:0] left_in;
+  logic                   done_in;
+  logic                   clear;
+  logic                   counting;
+  logic                   fail_now;
+  logic                   stop_now;
+  logic                   end_now;
+  logic       [LANES-1:0] keep;
+  logic                   found_acc;
+  logic                   locked_acc;
+  logic                   failed_acc;
+  p1_t                    p1_nxt;
+  p1_t                    p1_r;
 
   assign blk      = chk_d_r[ERR_LATENCY-1];
-  assign blk_ctx  = ctx_r[blk.hdr.tag];
+  assign blk_ctx  = pre_r.ctx;
   assign clear    = blk.hdr.valid && blk.hdr.first && blk_ctx.measure && blk_ctx.cmd_first;
   assign left_in  = clear ? blk_ctx.bits_limit : left_r;
   assign done_in  = !clear && done_r;
@@ -130,33 +175,15 @@ module wgx_stats
   // slip of that block is not counted.
   assign fail_now = counting && blk.lock_fail;
 
-  always_comb begin
-    for (int j = 0; j < LANES; j++) begin
-      fail_keep[j] = !blk.lock_fail || (LANE_IDX_W'(j) <= blk.lock_fail_lane);
-    end
-    fail_checked = blk.checked & fail_keep;
-  end
-
   // the bit that brings CHECKED to the limit is the last one counted
   always_comb begin
-    logic [COUNT_W-1:0] seen;
-    checked_count = '0;
-    for (int j = 0; j < LANES; j++) begin
-      checked_count = checked_count + COUNT_W'(fail_checked[j]);
-    end
     stop_now = counting && (blk_ctx.bits_limit != '0) && (left_in <= CNT_W'(LANES))
-            && (CNT_W'(checked_count) >= left_in);
-    keep = fail_keep;
-    seen = '0;
+            && (CNT_W'(pre_r.checked_count) >= left_in);
+    keep = pre_r.fail_keep;
     if (stop_now) begin
       for (int j = 0; j < LANES; j++) begin
-        keep[j] = fail_keep[j] && (CNT_W'(seen) < left_in);
-        seen    = seen + COUNT_W'(blk.checked[j]);
+        keep[j] = pre_r.fail_keep[j] && (CNT_W'(pre_r.checked_before[j]) < left_in);
       end
-    end
-    last_checked = '0;
-    for (int j = 0; j < LANES; j++) begin
-      last_checked[j] = blk.checked[j] && ((blk.checked >> (j + 1)) == '0);
     end
   end
 
@@ -183,18 +210,19 @@ module wgx_stats
       p1_nxt.gate      = blk.hdr.first;
       p1_nxt.sync_miss = blk.sync_miss;
       // a loss of lock falls on the last checked bit of its block
-      p1_nxt.lock_loss = blk.lock_loss && (!end_now || ((keep & last_checked) != '0));
+      p1_nxt.lock_loss = blk.lock_loss && (!end_now || ((keep & pre_r.last_checked) != '0));
       if (!fail_now) begin
         p1_nxt.slip = blk.slip && (blk.slip_unresolved || (blk.slip_size != '0));
       end
       if (blk.slip && !blk.slip_unresolved && !fail_now) begin
         p1_nxt.slip_net = blk.slip_size;
       end
+      p1_nxt.unresolved = blk.slip && blk.slip_unresolved && !fail_now;
       p1_nxt.close = blk.hdr.last || blk.lock_loss || end_now;
     end
-    if (blk.hdr.valid && blk.hdr.last && blk_ctx.measure) begin
+    if (blk.hdr.valid && blk.hdr.last && (blk_ctx.measure || blk_ctx.average)) begin
       p1_nxt.summary.valid      = 1'b1;
-      p1_nxt.summary.measured   = 1'b1;
+      p1_nxt.summary.measured   = blk_ctx.measure;
       p1_nxt.summary.sync_found = found_acc;
       p1_nxt.summary.locked     = locked_acc;
       p1_nxt.summary.lock_fail  = failed_acc;
@@ -217,7 +245,7 @@ module wgx_stats
         failed_r <= failed_acc;
         done_r   <= done_in || end_now;
         if (counting && !stop_now) begin
-          left_r <= left_in - CNT_W'(checked_count);
+          left_r <= left_in - CNT_W'(pre_r.checked_count);
         end else begin
           left_r <= left_in;
         end
@@ -242,6 +270,7 @@ module wgx_stats
     logic                          lock_loss;
     logic                          slip;
     logic signed [SLIP_W-1:0]      slip_net;
+    logic                          unresolved;
     logic                          close;
     logic [GAP_W-1:0]              event_gap;
     logic [LANES-1:0][SQ_W-1:0]    energy;
@@ -273,20 +302,21 @@ module wgx_stats
     logic [COUNT_W-1:0] last_start;
     logic [COUNT_W-1:0] length;
 
-    p2_nxt           = '0;
-    p2_nxt.valid     = p1_r.valid;
-    p2_nxt.first     = p1_r.first;
-    p2_nxt.clear     = p1_r.clear;
-    p2_nxt.counting  = p1_r.counting;
-    p2_nxt.stop      = p1_r.stop;
-    p2_nxt.gate      = p1_r.gate;
-    p2_nxt.sync_miss = p1_r.sync_miss;
-    p2_nxt.lock_loss = p1_r.lock_loss;
-    p2_nxt.slip      = p1_r.slip;
-    p2_nxt.slip_net  = p1_r.slip_net;
-    p2_nxt.close     = p1_r.close;
-    p2_nxt.event_gap = p1_r.event_gap;
-    p2_nxt.summary   = p1_r.summary;
+    p2_nxt            = '0;
+    p2_nxt.valid      = p1_r.valid;
+    p2_nxt.first      = p1_r.first;
+    p2_nxt.clear      = p1_r.clear;
+    p2_nxt.counting   = p1_r.counting;
+    p2_nxt.stop       = p1_r.stop;
+    p2_nxt.gate       = p1_r.gate;
+    p2_nxt.sync_miss  = p1_r.sync_miss;
+    p2_nxt.lock_loss  = p1_r.lock_loss;
+    p2_nxt.slip       = p1_r.slip;
+    p2_nxt.slip_net   = p1_r.slip_net;
+    p2_nxt.unresolved = p1_r.unresolved;
+    p2_nxt.close      = p1_r.close;
+    p2_nxt.event_gap  = p1_r.event_gap;
+    p2_nxt.summary    = p1_r.summary;
 
     for (int j = 0; j < LANES; j++) begin
       p2_nxt.bits    = p2_nxt.bits + COUNT_W'(p1_r.data[j]);
@@ -389,6 +419,7 @@ module wgx_stats
     logic                          lock_loss;
     logic                          slip;
     logic signed [SLIP_W-1:0]      slip_net;
+    logic                          unresolved;
     logic [LANES/2-1:0][SUM_W-1:0] energy;
     logic [LANES/2-1:0][SUM_W-1:0] mse;
     emit_t [2:0]                   emit;
@@ -422,20 +453,21 @@ module wgx_stats
     logic [LEN_W-1:0] chain_len;
     logic             ends;
 
-    p3_nxt           = '0;
-    p3_nxt.valid     = p2_r.valid;
-    p3_nxt.clear     = p2_r.clear;
-    p3_nxt.stop      = p2_r.stop;
-    p3_nxt.bits      = p2_r.bits;
-    p3_nxt.checked   = p2_r.checked;
-    p3_nxt.errors    = p2_r.errors;
-    p3_nxt.gate      = p2_r.gate;
-    p3_nxt.sync_miss = p2_r.sync_miss;
-    p3_nxt.lock_loss = p2_r.lock_loss;
-    p3_nxt.slip      = p2_r.slip;
-    p3_nxt.slip_net  = p2_r.slip_net;
-    p3_nxt.middle    = p2_r.middle;
-    p3_nxt.summary   = p2_r.summary;
+    p3_nxt            = '0;
+    p3_nxt.valid      = p2_r.valid;
+    p3_nxt.clear      = p2_r.clear;
+    p3_nxt.stop       = p2_r.stop;
+    p3_nxt.bits       = p2_r.bits;
+    p3_nxt.checked    = p2_r.checked;
+    p3_nxt.errors     = p2_r.errors;
+    p3_nxt.gate       = p2_r.gate;
+    p3_nxt.sync_miss  = p2_r.sync_miss;
+    p3_nxt.lock_loss  = p2_r.lock_loss;
+    p3_nxt.slip       = p2_r.slip;
+    p3_nxt.slip_net   = p2_r.slip_net;
+    p3_nxt.unresolved = p2_r.unresolved;
+    p3_nxt.middle     = p2_r.middle;
+    p3_nxt.summary    = p2_r.summary;
     for (int k = 0; k < LANES / 2; k++) begin
       p3_nxt.energy[k] = SUM_W'(p2_r.energy[2*k]) + SUM_W'(p2_r.energy[2*k+1]);
       p3_nxt.mse[k]    = SUM_W'(p2_r.mse[2*k]) + SUM_W'(p2_r.mse[2*k+1]);
@@ -519,6 +551,7 @@ module wgx_stats
     logic                                  lock_loss;
     logic                                  slip;
     logic signed [SLIP_W-1:0]              slip_net;
+    logic                                  unresolved;
     logic [1:0][SUM_W-1:0]                 energy;
     logic [1:0][SUM_W-1:0]                 mse;
     logic [EVENT_CLASSES-1:0][COUNT_W-1:0] events;
@@ -529,19 +562,20 @@ module wgx_stats
   p4_t p4_r;
 
   always_comb begin
-    p4_nxt           = '0;
-    p4_nxt.valid     = p3_r.valid;
-    p4_nxt.clear     = p3_r.clear;
-    p4_nxt.stop      = p3_r.stop;
-    p4_nxt.bits      = p3_r.bits;
-    p4_nxt.checked   = p3_r.checked;
-    p4_nxt.errors    = p3_r.errors;
-    p4_nxt.gate      = p3_r.gate;
-    p4_nxt.sync_miss = p3_r.sync_miss;
-    p4_nxt.lock_loss = p3_r.lock_loss;
-    p4_nxt.slip      = p3_r.slip;
-    p4_nxt.slip_net  = p3_r.slip_net;
-    p4_nxt.summary   = p3_r.summary;
+    p4_nxt            = '0;
+    p4_nxt.valid      = p3_r.valid;
+    p4_nxt.clear      = p3_r.clear;
+    p4_nxt.stop       = p3_r.stop;
+    p4_nxt.bits       = p3_r.bits;
+    p4_nxt.checked    = p3_r.checked;
+    p4_nxt.errors     = p3_r.errors;
+    p4_nxt.gate       = p3_r.gate;
+    p4_nxt.sync_miss  = p3_r.sync_miss;
+    p4_nxt.lock_loss  = p3_r.lock_loss;
+    p4_nxt.slip       = p3_r.slip;
+    p4_nxt.slip_net   = p3_r.slip_net;
+    p4_nxt.unresolved = p3_r.unresolved;
+    p4_nxt.summary    = p3_r.summary;
     for (int k = 0; k < 2; k++) begin
       p4_nxt.energy[k] = p3_r.energy[2*k] + p3_r.energy[2*k+1];
       p4_nxt.mse[k]    = p3_r.mse[2*k] + p3_r.mse[2*k+1];
@@ -581,6 +615,7 @@ module wgx_stats
     logic                                  lock_loss;
     logic                                  slip;
     logic signed [SLIP_W-1:0]              slip_net;
+    logic                                  unresolved;
     logic [SUM_W-1:0]                      energy;
     logic [SUM_W-1:0]                      mse;
     logic [EVENT_CLASSES-1:0][COUNT_W-1:0] events;
@@ -591,22 +626,23 @@ module wgx_stats
   p5_t p5_r;
 
   always_comb begin
-    p5_nxt           = '0;
-    p5_nxt.valid     = p4_r.valid;
-    p5_nxt.clear     = p4_r.clear;
-    p5_nxt.stop      = p4_r.stop;
-    p5_nxt.bits      = p4_r.bits;
-    p5_nxt.checked   = p4_r.checked;
-    p5_nxt.errors    = p4_r.errors;
-    p5_nxt.gate      = p4_r.gate;
-    p5_nxt.sync_miss = p4_r.sync_miss;
-    p5_nxt.lock_loss = p4_r.lock_loss;
-    p5_nxt.slip      = p4_r.slip;
-    p5_nxt.slip_net  = p4_r.slip_net;
-    p5_nxt.energy    = p4_r.energy[0] + p4_r.energy[1];
-    p5_nxt.mse       = p4_r.mse[0] + p4_r.mse[1];
-    p5_nxt.events    = p4_r.events;
-    p5_nxt.summary   = p4_r.summary;
+    p5_nxt            = '0;
+    p5_nxt.valid      = p4_r.valid;
+    p5_nxt.clear      = p4_r.clear;
+    p5_nxt.stop       = p4_r.stop;
+    p5_nxt.bits       = p4_r.bits;
+    p5_nxt.checked    = p4_r.checked;
+    p5_nxt.errors     = p4_r.errors;
+    p5_nxt.gate       = p4_r.gate;
+    p5_nxt.sync_miss  = p4_r.sync_miss;
+    p5_nxt.lock_loss  = p4_r.lock_loss;
+    p5_nxt.slip       = p4_r.slip;
+    p5_nxt.slip_net   = p4_r.slip_net;
+    p5_nxt.unresolved = p4_r.unresolved;
+    p5_nxt.energy     = p4_r.energy[0] + p4_r.energy[1];
+    p5_nxt.mse        = p4_r.mse[0] + p4_r.mse[1];
+    p5_nxt.events     = p4_r.events;
+    p5_nxt.summary    = p4_r.summary;
   end
 
   always_ff @(posedge i_clk) begin
@@ -795,15 +831,18 @@ module wgx_stats
   end
 
   // -------------------------------------------------------------------------
-  // Measure end and gate summary
+  // Measure end, unresolved slip and gate summary
   // -------------------------------------------------------------------------
+  // The unresolved slip flag is cleared, held and set like a counter.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_meas_done    <= 1'b0;
-      o_gate_summary <= '0;
+      o_meas_done       <= 1'b0;
+      o_slip_unresolved <= 1'b0;
+      o_gate_summary    <= '0;
     end else begin
-      o_meas_done    <= p5_r.stop && !hold;
-      o_gate_summary <= p5_r.summary;
+      o_meas_done       <= p5_r.stop && !hold;
+      o_slip_unresolved <= (o_slip_unresolved && !p5_r.clear) || (p5_r.unresolved && !hold);
+      o_gate_summary    <= p5_r.summary;
     end
   end
 

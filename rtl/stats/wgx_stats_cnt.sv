@@ -54,13 +54,12 @@ module wgx_stats_cnt
   // Low part and carry into the high part
   // -------------------------------------------------------------------------
   // The high part only moves by one, so its incremented and decremented
-  // values are formed beside the low add and chosen by the carry.
+  // values are formed beside the low add and chosen by the carry. i_hold
+  // arrives late, so it picks the unchanged value at the end instead of
+  // clearing the increment.
   always_comb begin
     inc_hi = '0;
-    if (i_hold) begin
-      inc_lo  = '0;
-      inc_neg = 1'b0;
-    end else if (SIGNED) begin
+    if (SIGNED) begin
       inc_lo  = LO'($signed(i_inc));
       inc_neg = i_inc[INC_W-1];
     end else begin
@@ -114,6 +113,10 @@ module wgx_stats_cnt
           value_nxt = {hi_down, lo_sum[LO-1:0]};
         end
       end
+    end
+    if (i_hold) begin
+      value_nxt     = base;
+      saturated_nxt = saturated_in;
     end
   end
 

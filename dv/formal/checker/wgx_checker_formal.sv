@@ -96,6 +96,8 @@ module wgx_checker_formal
       .i_user_we   (1'b0),
       .i_user_addr ('0),
       .i_user_wdata('0),
+      .i_user_raddr('0),
+      .o_user_rdata(),
       .o_chk       (chk)
   );
 

@@ -59,6 +59,7 @@ class Context:
         self.sync_start = 0
         self.sync_length = 2048
         self.measure = 1
+        self.average = 0
         self.bits_limit = 0
         self.event_gap = 4
         for k, v in kw.items():

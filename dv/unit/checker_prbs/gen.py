@@ -120,6 +120,19 @@ def main(outdir):
             ctx = cm.Context(pattern=0, verify_len=20, cmd_first=1, lock_fail_bits=0)
             bench.add(sg.sector(ctx, cm.prbs_data(0, 200)), ctx, idle=0)
 
+    # gates that no command owns still lock and flag errors on the pattern
+    # the context names
+    for k in range(8):
+        p = rng.choice(list(cm.PRBS))
+        ctx = cm.Context(pattern=p, measure=0, average=0, cmd_first=0,
+                         verify_len=rng.randint(8, 40), slip_window=rng.randint(16, 80),
+                         slip_threshold=rng.randint(2, 6), lock_fail_bits=0)
+        data = cm.prbs_data(p, rng.randint(300, 500))
+        for _ in range(rng.randint(2, 5)):
+            data[rng.randrange(150, len(data))] ^= 1
+        bench.add(sg.sector(ctx, data, pre=rng.randint(0, 20)), ctx)
+        checks.append(("unowned", p, None, len(bench.gates) - 1))
+
     bench.build(outdir)
 
     # the model agrees with the statements of the specification
@@ -156,6 +169,10 @@ def main(outdir):
             # the bit that declares the lock is the last one without lock
             expect = [at - 1 + extra] if extra < 2 else []
             assert fails == expect, (p, at, extra, fails)
+        elif kind == "unowned":
+            assert any(r["locked"] for r in recs), (p, gi)
+            assert any(r["checked"] for r in recs), (p, gi)
+            assert any(r["error"] for r in recs), (p, gi)
         elif kind == "slip":
             slips = [r for r in recs if r["slip"]]
             assert slips, (p, arg)

@@ -152,7 +152,7 @@ class Bench:
 
 
 CTX_FIELDS = [
-    ("pattern", 3), ("verify_len", 16), ("slip_window", 16), ("slip_threshold", 16),
+    ("average", 1), ("pattern", 3), ("verify_len", 16), ("slip_window", 16), ("slip_threshold", 16),
     ("lock_fail_bits", 32), ("cmd_first", 1), ("user_len", 13), ("sync_mark", 32),
     ("sync_tolerance", 5), ("sync_start", 16), ("sync_length", 16), ("measure", 1),
     ("bits_limit", 48), ("event_gap", 5),

@@ -18,6 +18,10 @@
   logic             user_we;
   logic [      6:0] user_addr;
   logic [     31:0] user_wdata;
+  logic [      6:0] user_raddr;
+  logic [     31:0] user_rdata;
+  logic [      6:0] raddr_d;
+  logic             read_check;
   sblk_t            sync_out;
   cblk_t            chk_out;
 
@@ -70,6 +74,8 @@
     .i_user_we   (user_we),
     .i_user_addr (user_addr),
     .i_user_wdata(user_wdata),
+    .i_user_raddr(user_raddr),
+    .o_user_rdata(user_rdata),
     .o_chk       (chk_out)
   );
 
@@ -88,6 +94,7 @@
   function automatic gate_ctx_t unpack_ctx(logic [255:0] w);
     gate_ctx_t c;
     c                          = '0;
+    c.average                  = w[220];
     c.pattern                  = pattern_e'(w[219:217]);
     c.setup.verify_len         = w[216:201];
     c.setup.slip_window        = w[200:185];
@@ -159,6 +166,22 @@
   endtask
 
   // -------------------------------------------------------------------------
+  // User pattern read port, one cycle from address to data
+  // -------------------------------------------------------------------------
+  int reads_checked = 0;
+
+  always @(posedge clk) begin
+    raddr_d <= user_raddr;
+    if (read_check && (user_rdata !== mem_words[raddr_d])) begin
+      fail($sformatf("user pattern word %0d read as %h, expected %h", raddr_d, user_rdata,
+                     mem_words[raddr_d]));
+    end
+    if (read_check) begin
+      reads_checked++;
+    end
+  end
+
+  // -------------------------------------------------------------------------
   // Stimulus
   // -------------------------------------------------------------------------
   initial begin
@@ -168,6 +191,8 @@
     user_we    = 1'b0;
     user_addr  = '0;
     user_wdata = '0;
+    user_raddr = '0;
+    read_check = 1'b0;
     if (!$value$plusargs("build=%s", build)) begin
       $display("TEST FAILED: no +build=DIR given");
       $fatal(1, "no build folder");
@@ -191,6 +216,7 @@
     @(posedge clk);
     user_we <= 1'b0;
     repeat (4) @(posedge clk);
+    read_check <= 1'b1;
 
     for (int c = 0; c <= int'(meta[0]); c++) begin
       @(posedge clk);
@@ -206,6 +232,7 @@
         bits_in.hdr.count    <= stim[c][11:8];
         bits_in.bits         <= stim[c][7:0];
         ctx                  <= unpack_ctx(ctx_mem[stim[c][31:24]]);
+        user_raddr           <= 7'(c * 37 + c / 128);
       end
     end
 
@@ -215,8 +242,12 @@
     if (chk_seen != int'(meta[2])) begin
       fail($sformatf("%0d checker blocks seen, %0d expected", chk_seen, meta[2]));
     end
+    if (reads_checked < 128) begin
+      fail($sformatf("only %0d user pattern reads checked", reads_checked));
+    end
     if (errors == 0) begin
-      $display("TEST PASSED: %0d sync and %0d checker blocks", sync_seen, chk_seen);
+      $display("TEST PASSED: %0d sync and %0d checker blocks, %0d pattern reads", sync_seen,
+               chk_seen, reads_checked);
       $finish;
     end else begin
       $display("TEST FAILED: %0d mismatches", errors);

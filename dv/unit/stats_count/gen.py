@@ -28,6 +28,7 @@ EVENT_CLASSES = 16
 NUM_COUNTERS = 26
 (BITS, CHECKED, ERRORS, SLIPS, SLIP_NET, SYNC_MISS, LOCK_LOSS, GATES, ENERGY, MSE,
  EVENT_1) = range(11)
+UNRESOLVED = NUM_COUNTERS   # the sticky slip flag, kept beside the counters
 
 
 # ---------------------------------------------------------------------------
@@ -59,7 +60,7 @@ def make_gate(rng, tag, nblocks, style, fail_rate=0.0):
             if lo < count:
                 start = lo
                 end = count - 1
-                if not locked and rng.random() < 0.35:
+                if not locked and style != "nolock" and rng.random() < 0.35:
                     a = rng.randint(lo, count - 1)
                     b["lock_lane"] = a
                     b["locked"] = 1
@@ -116,6 +117,7 @@ class Counters:
     def clear(self):
         self.value = [0] * NUM_COUNTERS
         self.sat = [0] * NUM_COUNTERS
+        self.unresolved = 0
 
     def add(self, i, inc):
         if inc == 0 or self.sat[i]:
@@ -172,7 +174,7 @@ class Stats:
 
     def block(self, b, e, ctx):
         """Increments of one block, the clear flag, meas_done and the summary."""
-        inc = [0] * NUM_COUNTERS
+        inc = [0] * (NUM_COUNTERS + 1)
         clear = b["first"] and ctx.measure and ctx.cmd_first
         if clear:
             self.done = False
@@ -184,8 +186,8 @@ class Stats:
         self.gate_acc[1] |= b["locked"]
         self.gate_acc[2] |= b["lock_fail"]
         summary = None
-        if b["last"] and ctx.measure:
-            summary = tuple(self.gate_acc)
+        if b["last"] and (ctx.measure or ctx.average):
+            summary = (ctx.measure,) + tuple(self.gate_acc)
         stop = False
         if ctx.measure and not self.done:
             inc[GATES] += b["first"]
@@ -230,6 +232,8 @@ class Stats:
                         inc[SLIPS] += 1
                     if b["slip"] and not b["slip_unresolved"]:
                         inc[SLIP_NET] += b["slip_size"]
+                    if b["slip"] and b["slip_unresolved"]:
+                        inc[UNRESOLVED] = 1
             if b["lock_loss"] and (not (stop or failed) or stop_lane >= last_checked):
                 inc[LOCK_LOSS] += 1
             if stop or failed or b["lock_loss"] or b["last"]:
@@ -289,13 +293,25 @@ def main(outdir):
     for k in range(12):
         measure(rng.randint(2, 6), rng.randint(1, 900), rng.randint(0, 31))
     # lock failures end the count at their lane, before or after a bits limit
-    for k in range(40):
+    for k in range(36):
         limit = rng.choice((0, 0, rng.randint(1, 400)))
         measure(rng.randint(2, 4), limit, rng.randint(0, 8),
                 fail_rate=rng.choice((0.01, 0.05, 0.2)))
     # a gate without a measure between measures counts nothing
     add(make_gate(rng, 0, 20, "plain", 0.2), cm.Context(measure=0, cmd_first=0, event_gap=4))
     measure(3, 0, 5)
+    # average gates have summaries and count nothing
+    for k in range(3):
+        add(make_gate(rng, 0, rng.randint(10, 30), ("plain", "miss", "nolock")[k], 0.1),
+            cm.Context(measure=0, average=1, cmd_first=int(k == 0), event_gap=4))
+    measure(2, 0, 3)
+    # gates without lock with gates without a mark among them
+    rule_first = len(plan)
+    for k, style in enumerate(("nolock", "miss", "nolock", "miss", "miss", "nolock")):
+        ctx = cm.Context(measure=1, cmd_first=int(k == 0), bits_limit=0, event_gap=4)
+        add(make_gate(rng, 0, rng.randint(10, 20), style), ctx, idle=1)
+    rule_last = len(plan)
+    rule_expect = 3
     # i_stop in the middle of a measure
     measure(3, 0, 3)
     plan[-1]["stop_after"] = 9
@@ -314,6 +330,7 @@ def main(outdir):
     expect = {48: [], 12: []}
     halt = {48: False, 12: False}
     pending = []     # (update_cycle, width, inc, clear, stop, summary)
+    rule_summaries = []
     stops = set()
     for _ in range(4):
         stim.append(dict(b=None, ctx=0, stop=0))
@@ -334,6 +351,8 @@ def main(outdir):
                 stops.add(cycle + 2)
             for w, m in models.items():
                 inc, clear, stop, summary = m.block(b, e, g["ctx"])
+                if w == 48 and summary is not None and rule_first <= gi < rule_last:
+                    rule_summaries.append(summary)
                 pending.append((cycle + UPDATE, w, inc, clear, stop, summary))
     for _ in range(24):
         stim.append(dict(b=None, ctx=len(plan) - 1, stop=0))
@@ -359,10 +378,13 @@ def main(outdir):
                     clear_now = True
                     changed = True
                 if not hold:
-                    for i, v in enumerate(inc):
+                    for i, v in enumerate(inc[:NUM_COUNTERS]):
                         if v:
                             m.cnt.add(i, v)
                             changed = True
+                    if inc[UNRESOLVED] and not m.cnt.unresolved:
+                        m.cnt.unresolved = 1
+                        changed = True
                     done = int(stop)
                 if summ is not None:
                     summary = summ
@@ -372,7 +394,7 @@ def main(outdir):
                 halt[w] = False
             if changed or done or summary is not None:
                 sat, vals = m.cnt.word()
-                expect[w].append((x + 1, done, summary, sat, vals))
+                expect[w].append((x + 1, done | (m.cnt.unresolved << 1), summary, sat, vals))
 
     # coverage of the event classes and saturation
     seen = [0] * EVENT_CLASSES
@@ -381,12 +403,26 @@ def main(outdir):
             seen[k] = max(seen[k], rec[4][EVENT_1 + k])
     assert all(seen), seen
     assert any(rec[3] >> SLIP_NET & 1 for rec in expect[12])
-    assert any(rec[1] for rec in expect[48])
+    assert any(rec[1] & 1 for rec in expect[48])
+    # the unresolved slip flag is set, and a later measure start clears it
+    flags = [rec[1] >> 1 & 1 for rec in expect[48]]
+    assert 1 in flags and 0 in flags[flags.index(1):], "unresolved slip flag not covered"
+    assert any(rec[2] is not None and not rec[2][0] for rec in expect[48]), "no average summary"
+    # a gate without a mark neither counts toward nor breaks the run of gates
+    # without lock, which the dispatcher counts from these summaries
+    run = 0
+    for summary in rule_summaries:
+        measured, found, locked, failed = summary
+        assert not (locked or failed) or found, summary
+        if found:
+            run = 0 if locked else run + 1
+    assert run == rule_expect, (run, rule_expect)
     assert models[48].cut_stops > 0
     assert models[48].fail_stops > 15 and models[48].fail_cuts > 5, models[48].fail_stops
     assert models[48].fail_slips > 0
     assert any(rec[3] >> BITS & 1 for rec in expect[12])
 
+    assert len(plan) <= 256, "the gate index of stim.hex has eight bits"
     os.makedirs(outdir, exist_ok=True)
     with open(os.path.join(outdir, "stim.hex"), "w") as f:
         for s in stim:
@@ -411,7 +447,8 @@ def main(outdir):
             for (x, done, summary, sat, vals) in expect[w]:
                 summ = 0
                 if summary is not None:
-                    summ = 0x18 | (summary[0] << 2) | (summary[1] << 1) | summary[2]
+                    summ = (0x10 | (summary[0] << 3) | (summary[1] << 2) | (summary[2] << 1)
+                            | summary[3])
                 f.write("%08x%02x%02x%08x%s\n" % (x, done, summ, sat,
                                                   "".join("%012x" % v for v in reversed(vals))))
     with open(os.path.join(outdir, "meta.hex"), "w") as f:

@@ -26,6 +26,7 @@ module tb;
   logic          [NUM_COUNTERS-1:0] saturated                   [         2];
   logic                             meas_done                   [         2];
   gate_summary_t                    summary                     [         2];
+  logic                             unresolved                  [         2];
 
   logic          [           107:0] stim                        [MAX_CYCLES];
   logic          [           255:0] eblk_mem                    [MAX_CYCLES];
@@ -59,31 +60,33 @@ module tb;
   // Design, full width and narrow counters
   // -------------------------------------------------------------------------
   wgx_stats u_wide (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_chk         (chk),
-      .i_err         (err),
-      .i_ctx         (ctx),
-      .i_stop        (stop),
-      .o_counters    (counters[0]),
-      .o_saturated   (saturated[0]),
-      .o_meas_done   (meas_done[0]),
-      .o_gate_summary(summary[0])
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_chk            (chk),
+      .i_err            (err),
+      .i_ctx            (ctx),
+      .i_stop           (stop),
+      .o_counters       (counters[0]),
+      .o_saturated      (saturated[0]),
+      .o_meas_done      (meas_done[0]),
+      .o_slip_unresolved(unresolved[0]),
+      .o_gate_summary   (summary[0])
   );
 
   wgx_stats #(
       .WIDTH(NARROW)
   ) u_narrow (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_chk         (chk),
-      .i_err         (err),
-      .i_ctx         (ctx),
-      .i_stop        (stop),
-      .o_counters    (counters[1]),
-      .o_saturated   (saturated[1]),
-      .o_meas_done   (meas_done[1]),
-      .o_gate_summary(summary[1])
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_chk            (chk),
+      .i_err            (err),
+      .i_ctx            (ctx),
+      .i_stop           (stop),
+      .o_counters       (counters[1]),
+      .o_saturated      (saturated[1]),
+      .o_meas_done      (meas_done[1]),
+      .o_slip_unresolved(unresolved[1]),
+      .o_gate_summary   (summary[1])
   );
 
   // -------------------------------------------------------------------------
@@ -101,6 +104,7 @@ module tb;
   function automatic gate_ctx_t unpack_ctx(logic [255:0] w);
     gate_ctx_t c;
     c                 = '0;
+    c.average         = w[220];
     c.pattern         = pattern_e'(w[219:217]);
     c.cmd_first       = w[136];
     c.measure         = w[53];
@@ -147,6 +151,9 @@ module tb;
     end
     if (meas_done[k] != (pulse && current[k][NUM_COUNTERS*CNT_W+40])) begin
       fail($sformatf("width %0d meas_done %0d", k ? NARROW : CNT_W, meas_done[k]));
+    end
+    if (unresolved[k] != current[k][NUM_COUNTERS*CNT_W+41]) begin
+      fail($sformatf("width %0d slip unresolved flag %0d", k ? NARROW : CNT_W, unresolved[k]));
     end
     if (summary[k] != (pulse ? gate_summary_t'(current[k][NUM_COUNTERS*CNT_W+32+:5]) : '0)) begin
       fail($sformatf("width %0d gate summary %b", k ? NARROW : CNT_W, summary[k]));
