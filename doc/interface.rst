@@ -881,9 +881,10 @@ with a = +1 for bit 1 and -1 for bit 0, and the error is e(k) = y(k) -
 yhat(k). The bits a are the checker's reference bits while it is locked and
 the detector's decisions otherwise. Taps are loaded from the committed setup
 at the first gate of every measure or average command and at every gate that
-no such command owns. LMS adaptation runs only in gates of a measure or
-average with eq_adapt set and eq_freeze clear, and the adapted taps carry over
-between the gates of one command.
+no such command owns. LMS adaptation runs in a gate whose eq_adapt is set
+while eq_freeze is clear, eq_adapt being the descriptor's field in gates of a
+measure or average and default_eq_adapt in other gates. The adapted taps
+carry over between the gates of one measure or average command.
 
 The detector is a maximum-likelihood sequence detector for the target over
 sliding windows of 128 bits, deciding 64 bits per window. Its output block

@@ -51,7 +51,7 @@ module wgx_equalizer
       main_tap_r <= '0;
     end else if (first) begin
       target_r[i_blk.hdr.tag] <= i_ctx.target;
-      adapt_r[i_blk.hdr.tag]    <= (i_ctx.measure || i_ctx.average) && i_ctx.eq_adapt && !i_ctx.setup.eq_freeze;
+      adapt_r[i_blk.hdr.tag]    <= i_ctx.eq_adapt && !i_ctx.setup.eq_freeze;
       mu_shift_r[i_blk.hdr.tag] <= i_ctx.setup.mu_shift;
       main_tap_r[i_blk.hdr.tag] <= i_ctx.setup.main_tap;
     end

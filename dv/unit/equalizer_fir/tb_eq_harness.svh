@@ -274,7 +274,7 @@
 
     // Sparse blocks let each update land before the next block, so the
     // model follows the adaptation exactly
-    adapt = (cfg.ctx.measure || cfg.ctx.average) && cfg.ctx.eq_adapt && !cfg.ctx.setup.eq_freeze;
+    adapt = cfg.ctx.eq_adapt && !cfg.ctx.setup.eq_freeze;
     model_fir_gate   = gates;
     model_fir_loaded = loads(cfg.ctx);
     if (loads(cfg.ctx)) begin
