@@ -78,6 +78,7 @@ module wgx_avg_out
   logic                                       beat_take;
   logic                                       open_r;
   logic                                       close_r;
+  logic                                       discard_r;
   logic                                       stopped;
 
   // -------------------------------------------------------------------------
@@ -125,11 +126,13 @@ module wgx_avg_out
       slot_r  <= '0;
       phase_r <= '0;
       pos_r   <= '0;
-      open_r  <= 1'b0;
-      close_r <= 1'b0;
+      open_r    <= 1'b0;
+      close_r   <= 1'b0;
+      discard_r <= 1'b0;
     end else begin
-      open_r  <= 1'b0;
-      close_r <= 1'b0;
+      open_r    <= 1'b0;
+      close_r   <= 1'b0;
+      discard_r <= 1'b0;
       case (state_r)
         O_IDLE: begin
           if (i_start) begin
@@ -180,15 +183,17 @@ module wgx_avg_out
         end
       endcase
 
-      // An abort or a full region closes the region with what was sent
+      // A full region closes with what was sent. An abort discards the
+      // region, so the DMA drops the beats that no issued burst holds.
       if (stopped && state_r != O_IDLE && state_r != O_CLOSED) begin
-        state_r <= O_CLOSED;
-        close_r <= 1'b1;
+        state_r   <= O_CLOSED;
+        close_r   <= !i_abort;
+        discard_r <= i_abort;
       end
     end
   end
 
-  assign o_closed = (state_r == O_CLOSED) && !close_r;
+  assign o_closed = (state_r == O_CLOSED) && !close_r && !discard_r;
 
   // -------------------------------------------------------------------------
   // Read data
@@ -247,13 +252,14 @@ module wgx_avg_out
   end
 
   always_comb begin
-    o_dma_req        = '0;
-    o_dma_req.open   = open_r;
-    o_dma_req.offset = i_offset;
-    o_dma_req.length = i_length;
-    o_dma_req.valid  = beat_full && !stopped && state_r != O_CLOSED;
-    o_dma_req.data   = beat_r;
-    o_dma_req.close  = close_r;
+    o_dma_req         = '0;
+    o_dma_req.open    = open_r;
+    o_dma_req.offset  = i_offset;
+    o_dma_req.length  = i_length;
+    o_dma_req.valid   = beat_full && !stopped && state_r != O_CLOSED;
+    o_dma_req.data    = beat_r;
+    o_dma_req.close   = close_r;
+    o_dma_req.discard = discard_r;
   end
 
   // -------------------------------------------------------------------------

@@ -128,9 +128,12 @@ module tb;
         region_beats = 0;
         region_limit = (dma_req.length == 0) ? MAX_BEATS : int'(dma_req.length >> 4);
       end
-      if (dma_req.close) begin
+      if (dma_req.close || dma_req.discard) begin
         if (!region_open) begin
           fail("close without an open region");
+        end
+        if (dma_req.close && dma_req.discard) begin
+          fail("close and discard together");
         end
         close_at = cycle + $urandom_range(2, 40);
         closes++;
@@ -140,7 +143,7 @@ module tb;
         region_open = 0;
         close_at = -1;
       end
-      dma_rsp.ready <= region_open && !dma_req.close && close_at < 0 &&
+      dma_rsp.ready <= region_open && !dma_req.close && !dma_req.discard && close_at < 0 &&
                        (region_beats < region_limit) && ($urandom_range(1, 100) <= ready_percent);
       dma_rsp.full <= region_open && (region_beats >= region_limit);
     end
