@@ -80,7 +80,9 @@ mu                Q0.10                   Truncated candidate fraction
 Coefficient h_j   Q2.10, 13 bits          Generated table
 Sub-filter v_j    Q13.2, 16 bits          Rounded, saturated
 Sub-filter v_3    Q11.2, 14 bits          Saturated, as read by Horner
-Horner sum        Q15.4, 20 bits          Rounded to tsamp_t at the end
+Horner, stage 1   Q15.1, 17 bits          Truncated
+Horner, stage 2   Q15.2, 18 bits          Truncated
+Horner, stage 3   Integer, tsamp_t        Rounded, saturated
 MM lane error     23 bits                 y * yhat products
 Phase error probe lane sum / 256          Saturated to 16 bits
 ZPS error         Q0.16 of T              Wraps to -0.5 .. 0.5 T
@@ -116,11 +118,22 @@ taps, the total with rounding) and reach the NCO's block ahead of it, so
 only the sample select and the three Horner stages follow mu, and these take
 three cycles after the NCO.
 
+The main bank picks v_3 and v_2 of each lane in the NCO's own cycle, from
+the block the NCO works on (v_next_r, which moves to v_this_r at the same
+edge), with the unregistered one-hot select of the NCO. Its first Horner
+stage then starts from registers. The NCO's select had 250 ps of slack at
+480 MHz, and the pick fits in it. The offset bank picks in its first
+Horner stage as before, because its select is 14 wide and the NCO forms it
+later.
+
 The first Horner stage takes v_3 at 14 bits and the top eight bits of mu.
 The twelve taps of h_3 sum to 2.54 in magnitude, so a 10-bit sample cannot
 drive v_3 beyond 14 bits, and the shorter mu costs less than 0.1 dB of
-interpolation error at 3.6 Gb/s. Both keep the stage that follows the NCO
-short.
+interpolation error at 3.6 Gb/s. The results of the first and second stages
+are truncated to one and two fraction bits, which shortens the second and
+third multiplies. This costs 0.2 dB at 3.6 Gb/s + 0.2 % and 0.3 dB at
+1.92 Gb/s in the unit test. A constant input still gives exactly zero in
+both, so the interpolator stays exact at DC.
 
 The coefficients come from a weighted least-squares fit that the script
 gen_timing_tables.py in scripts performs, with the channel at PW50/T = 2. The
@@ -149,20 +162,41 @@ equalizer. The script's figures are those of its fit.
 ============== =========== ========== ===============
 Rate           Unit test   Script     Cubic Lagrange
 ============== =========== ========== ===============
-3.6 Gb/s +0.2% -42.8 dB    -42.6 dB   -21.2 dB
+3.6 Gb/s +0.2% -42.6 dB    -42.6 dB   -21.2 dB
 3.6 Gb/s       -43.2 dB    -42.6 dB   -21.1 dB
+3.3 Gb/s       -37.7 dB    -36.7 dB   -22.5 dB
+3.0 Gb/s       -35.3 dB    -33.3 dB   -24.6 dB
 2.7 Gb/s       -33.2 dB    -33.7 dB   -26.1 dB
-1.92 Gb/s      -47.4 dB    -49.6 dB   -36.4 dB
+2.3 Gb/s       -39.0 dB    -40.6 dB   -30.3 dB
+1.92 Gb/s      -47.1 dB    -49.6 dB   -36.4 dB
 ============== =========== ========== ===============
 
 The requirement of -42 dB is met at 3.6 Gb/s + 0.2 %, 3.6 Gb/s and
-1.92 Gb/s, and missed between about 2.3 and 3.5 Gb/s, by up to 9 dB near
-2.7 to 3.0 Gb/s. There the readback near the ADC Nyquist frequency, which no
-Farrow of up to sixteen taps interpolates, reaches T-frequencies where the
-EPR4 equalizer has gain, through the mu harmonics of its error. Sixteen taps
-still leave -34 dB at 2.7 Gb/s. The channel of the top-level tests, PW50/T = 2.5,
-has less power there, and the script puts the error at 2.7 Gb/s at -39 dB for
-it. The unit test reports the 2.7 Gb/s figure without failing on it.
+1.92 Gb/s, and missed from 2.3 to 3.3 Gb/s, by up to 9 dB at 2.7 Gb/s.
+There the readback near the ADC Nyquist frequency, which no Farrow of up to
+sixteen taps interpolates, reaches T-frequencies where the EPR4 equalizer
+has gain, through the mu harmonics of its error. The channel of the
+top-level tests, PW50/T = 2.5, has less power there, and the script puts the
+error at 2.7 Gb/s at -39 dB for it. The unit test reports the four mid rates
+without failing on them.
+
+A table per rate band, chosen from nco_step at the gate start, was weighed
+with the script by fitting the taps at one rate alone. The table lists the
+errors such a fit reaches. Only 2.3 Gb/s would meet the requirement, and the
+other rates gain 2 to 3 dB at most. A second table would also turn the
+constant tap products of the sub-filters into general multiplies or a second
+bank of them, about doubling the largest part of the unit, so no band table
+was built.
+
+============ ==================== ====================
+Rate         Fit at this rate,    Fit at this rate,
+             12 taps              16 taps
+============ ==================== ====================
+3.3 Gb/s     -37.2 dB             -38.2 dB
+3.0 Gb/s     -34.1 dB             -35.8 dB
+2.7 Gb/s     -35.6 dB             -37.2 dB
+2.3 Gb/s     -43.6 dB             -45.7 dB
+============ ==================== ====================
 
 Offset Stream
 -------------
@@ -313,13 +347,39 @@ TR_ZPS       0x06030008   zps_start 8, zps_len 48, zps_spacing 96
 
 The windows end at T-sample 152, and the load lands at T-sample 263 at
 3.6 Gb/s and 204 at 1.92 Gb/s, before the first checked group at T-sample
-276. Later or longer windows would land the load after it at 3.6 Gb/s. The
-tracking gains hold a residual frequency error of the zero-phase start for
-about 100 T before the integrator takes it over. With the sampling phase set
-per target, kp_trk 6 in place of 7 keeps the jitter at 1.92 Gb/s within the
-limit. Longer acquisition (acq_len 512 or 768) changed no residual of the unit
-test by more than 0.002 T, and ki_acq 13 or kp_acq 5 made them worse, so
-acq_len stays at 256.
+276. Later or longer windows would land the load after it at 3.6 Gb/s.
+
+At 3.6 Gb/s the load therefore lands after the end of a 256-bit preamble,
+and the first bits of the sync mark are taken at the free-running phase of
+the windows. The top-level tests average_prbs11 and gate_lengths lose marks
+there. Three versions that land the load two cycles earlier, at T-sample
+248, were tried, and the table lists what they gave.
+
+================================ ===========================================
+Version                          Result
+================================ ===========================================
+Drift and load arithmetic made   average_prbs11 and gate_lengths (seed 1)
+combinational, not for 480 MHz   pass, 2.56 Gb/s gate of seed 3 at 0.044 T
+n / zps_spacing formed while     timing_loop passes, timing_phase_sweep
+the second angle is computed     fails at 0.044 T (3.6 Gb/s gate with
+                                 cycles without samples), synthesis +23.4 ps
+The same, with the T-samples     timing_loop passes, timing_phase_sweep
+emitted meanwhile counted        fails at 0.037 T (2.56 Gb/s gate with
+                                 cycles without samples), synthesis -25.8 ps
+                                 on the sub-filter tap products
+================================ ===========================================
+
+In the second version n is predicted over seven blocks instead of five, and
+a cycle without samples among them costs nu times a block. None of the
+versions was kept, because each fails a test that passes now, and the mark
+loss at 3.6 Gb/s remains open.
+
+The tracking gains hold a residual frequency error of the zero-phase start
+for about 100 T before the integrator takes it over. With the sampling phase
+set per target, kp_trk 6 in place of 7 keeps the jitter at 1.92 Gb/s within
+the limit. Longer acquisition (acq_len 512 or 768) changed no residual of
+the unit test by more than 0.002 T, and ki_acq 13 or kp_acq 5 made them
+worse, so acq_len stays at 256.
 
 Measured Figures
 ================
@@ -362,15 +422,15 @@ readback at the target's sampling instants.
 Rate         Gates   Residual max    Gates failed
 ============ ======= =============== ===============
 1.92 Gb/s    12      0.023 T         0
-2.56 Gb/s    2       0.020 T         0
-3.0 Gb/s     3       0.017 T         0
-3.6 Gb/s     10      0.033 T         1
+2.56 Gb/s    2       0.019 T         0
+3.0 Gb/s     3       0.022 T         0
+3.6 Gb/s     10      0.028 T         0
 ============ ======= =============== ===============
 
 ================= ========= ================================
 Preamble gate     Target    Phase off the target's pattern
 ================= ========= ================================
-3.6 Gb/s          EPR4      0.012 T
+3.6 Gb/s          EPR4      0.013 T
 3.0 Gb/s          EPR4      0.002 T
 1.92 Gb/s         PR4       0.017 T
 3.6 Gb/s          PR4       0.018 T
@@ -385,33 +445,68 @@ Rate         Worst residual    Gates above 0.03 T
 ============ ================= ===================
 1.92 Gb/s    0.025 T           0 of 12
 2.56 Gb/s    0.029 T           0 of 2
-3.0 Gb/s     0.014 T           0 of 3
+3.0 Gb/s     0.013 T           0 of 3
 3.6 Gb/s     0.025 T           0 of 10
 ============ ================= ===================
 
-One gate of timing_loop, at 3.6 Gb/s + 0.2 %, reaches 0.033 T, and the
-test fails on it. The same design with taps that were not held exact at DC
-passed every gate of both tests, with 0.029 T at worst, so the margin is of
-the order of the noise. The error of that gate is the noise of the
-zero-phase start. Its drift came out 1e-4 T per T-sample low, which leaves
-0.023 T at the load, and the loop, whose bandwidth at 3.6 Gb/s is set by its
-twelve cycles of latency, lets the phase ramp on to 0.033 T over the next
-110 T before it turns. The drift from two 48 T windows 96 T apart has a
-noise of about 7e-5 T per T-sample at this SNR. For two windows that must end
-by T-sample 152, so that the load lands before the first checked group at
-3.6 Gb/s, this spacing and length give the smallest drift noise.
+Every gate of both tests passes, but the margin is of the order of the
+noise, and no change of this design removes its cause. The gate of
+timing_loop at 3.6 Gb/s + 0.2 % that reached 0.033 T with full-width Horner
+results reaches 0.027 T now. Only the Horner truncation of the Synthesis
+section moved it, through the noise of the T-samples. With the two Horner
+results rounded instead, the same gate reaches 0.033 T again and the test
+fails on it.
 
-The same stimulus on six further seeds (4 to 9) was run outside the test
-suite. The table compares the two designs on it. Neither meets the target in
-every gate, so the sweep of the unit tests shows the margin rather than a
-guarantee.
+The error of such a gate is the noise of the zero-phase start. The phase
+after the load is e2 + nu (t - t2), where t2 is the centre of the second
+window, so the errors of e1 and e2 reach the checked groups magnified by
+the extrapolation from T-sample 128 to T-sample 300 and beyond. The drift
+from two 48 T windows 96 T apart has a noise of about 7e-5 T per T-sample at
+this SNR. With full-width Horner results, on the eight seeds of the table
+below, the mean of the first group after the load had an rms of 0.012 T at
+3.6 Gb/s and 0.011 T at 1.92 Gb/s in the gates without cycles without
+samples, with no bias by rate or offset. The loop cannot take such an error
+out before the first checked group, because its proportional time constant
+at 3.6 Gb/s is about 300 T and is held there by the twelve cycles of
+latency. A wider loop is worse. kp_acq 5 from the load to T-sample 512 put
+12 of 43 gates above 0.03 T on seeds 4 to 7, against 3 with the reset
+values.
 
-============ ==================== ====================================
-Design       Gates above 0.03 T   Worst residual
-============ ==================== ====================================
-Previous     5 of 59              0.066 T (3.6 Gb/s, 0 %, with gaps)
-Present      4 of 59              0.072 T (3.6 Gb/s, 0 %, with gaps)
-============ ==================== ====================================
+The windows must end by T-sample 152 at the reset values, because the
+arithmetic from the end of the second window to the load takes fifteen
+cycles (111 T at 3.6 Gb/s), and the load must land before the first checked
+group at T-sample 276. A functional copy of the unit, with the drift, load
+and preload arithmetic made combinational so that the load lands two cycles
+earlier, was run on the stimulus of timing_loop and on the two runs of the
+table below, 113 gates in all. It is not a design that meets 480 MHz, only a
+measure of what a shorter arithmetic would give. With zps_spacing 96 it put
+5 gates above 0.03 T, and with zps_spacing 110, which the two cycles make
+room for, also 5, the same count as the present design. For the residual
+phase, a shorter arithmetic with a wider spacing gains nothing. A real
+margin needs windows that reach much further into the preamble, and with it
+a later first checked group or a longer preamble than the requirement gives.
+
+The same stimulus on eight further seeds was run outside the test suite. The
+table compares full-width Horner results with the present design. Neither
+meets the target in every gate.
+
+=========== ================= ==================== ============================
+Seeds       Horner results    Gates above 0.03 T   Worst residual
+=========== ================= ==================== ============================
+4 to 7      Full width        3 of 43              0.035 T (2.56 Gb/s)
+4 to 7      Truncated         3 of 43              0.035 T (2.56 Gb/s)
+2, 3, 8, 9  Full width        1 of 43              0.072 T (3.6 Gb/s, 0 %)
+2, 3, 8, 9  Truncated         2 of 43              0.072 T (3.6 Gb/s, 0 %)
+=========== ================= ==================== ============================
+
+The gate of 0.072 T read a drift of 2.5e-4 T per T-sample on a channel
+without offset, and the zero-phase start then loaded 0.055 T off. The same
+gate without noise, with the same cycles without samples, read 2.3e-5 T per
+T-sample and stayed within 0.008 T, so the cycles without samples do not
+bias the estimate, and the gate lies in the tail of the noise.
+
+The unit test prints the group means around the load of every gate with the
+plusarg +trace.
 
 Offset Stream and Pass
 ----------------------
@@ -427,7 +522,7 @@ table lists the result.
 ================== ============== ============== =======================
 Gate               Quarters seen  RMS error      Worst error
 ================== ============== ============== =======================
-Average, PR4       0 to 3         0.58 LSB       1.86 LSB
+Average, PR4       0 to 3         0.61 LSB       2.13 LSB
 ================== ============== ============== =======================
 
 Loop Slips
@@ -435,7 +530,7 @@ Loop Slips
 
 The top-level test ber_long runs 10^6 bits at 2.7 Gb/s, PW50/T = 2.5, EPR4
 and about 13 dB. With this design it makes 0.65 times the floating-point
-model's errors (710 against 1,085, SNR 13.30 dB against 13.03 dB), within
+model's errors (700 against 1,085, SNR 13.31 dB against 13.03 dB), within
 the limit of 1.3, and one one-bit slip, so it still fails on SLIPS. The same
 test on the previous timing unit, run on the tree of that time, made 0.89
 times the model's errors with one slip in the same gate.
@@ -472,30 +567,60 @@ not. A lower drift noise needs longer windows, which the residual phase
 target at 3.6 Gb/s does not allow at the reset values. The host can program
 longer windows for slow rates or low SNR.
 
+A limit or weight on the drift estimate does not remove such a slip. The
+preload is already clipped to 0.22 % of nco_step, and 7.5e-4 T per T-sample
+lies well inside the 0.2 % that the specification allows. A weight below one
+or a dead zone would leave part of every real offset to the slow integral
+path. A weight of 3/4, for example, leaves 5e-4 T per T-sample at 0.2 %,
+which grows to about 0.1 T over the 200 T that the loop needs to take it
+up, far beyond the residual phase limit. The drift noise falls only with
+longer or further spaced windows, for which the reset values leave no room
+at 3.6 Gb/s (see Residual Phase). None of these changes was made.
+
 The top-level test snr_sweep_high also slips once, in its 12 dB gate at
-3.6 Gb/s, and reads 11.28 dB against the model's 12.11 dB there. Its slip
-was not traced.
+3.6 Gb/s, and reads 11.26 dB against the model's 12.11 dB there, with
+15,708 bits against 15,707. Its slip was not traced.
 
 Synthesis
 ---------
 
 The unit was synthesized alone at the slow corner of ASAP7 with the port
-budgets on a virtual clock. The table lists the netlist timing at the
-480 MHz clock for the two shares of the period that synthesis aims at.
+budgets on a virtual clock, at the default aim of 0.97 of the 480 MHz
+period. The netlist meets the clock, as the table shows, and a second run of
+the same sources gave the same slack.
 
-============ ============ ================================================
-Aim          Worst slack  Worst path
-============ ============ ================================================
-0.95         +36.6 ps     u_farrow.x_r to u_farrow.product_r (tap product)
-0.97         -21.6 ps     u_nco.o_base_hot to u_main.acc2_r (first Horner
-                          stage)
-============ ============ ================================================
+============================= ==========================================
+Figure                        Value
+============================= ==========================================
+Worst slack                   +29.6 ps
+Worst path                    offs_fraction_r to offs_mid_r (offset
+                              delay product)
+Next paths                    +46.9 ps offset bank third Horner stage,
+                              +47.1 ps MM error, +54.0 ps preload product
+Cells                         80,534, of them 13,520 registers
+Area                          12,166 um2
+============================= ==========================================
 
-At 0.95 the netlist has 82,000 cells, 13,400 of them registers, and an area
-of 12,390 um2. At the default aim the slack of the deep multiply-add stages
-moved between -58 and +7 ps from one change of the RTL to the next, by the
-difference between the layout estimate that synthesis aims with and the
-netlist timing. The changes for 480 MHz are these:
+Before these changes the netlist missed by -21.6 ps at 0.97, on the path
+from u_nco.o_base_hot through the select into the first Horner stage, and met
+only at an aim of 0.95. Three changes close it without a cycle in the loop:
+
+* the main bank picks its cubic and square words in the NCO's cycle,
+* the first and second Horner results are truncated to one and two fraction
+  bits,
+* the drift product of the zero-phase start multiplies the 16-bit
+  difference and leaves the shift by the spacing's leading zeros to the next
+  stage, and the preload product takes the step to 2^-10 samples.
+
+The slack of the multiply-add stages is not stable from one change of the
+RTL to the next, because synthesis aims with a layout estimate that differs
+from the netlist timing. With the early pick alone the netlist missed by
+-8.3 ps. Rounding the two Horner results instead of truncating them, which
+gives back the 0.2 to 0.3 dB of interpolation error, made synthesis miss by
+-73.3 ps on the zero-phase start's load product, a path the change does not
+touch, so the truncated form was kept.
+
+Earlier changes for 480 MHz are these:
 
 * a fourth sub-filter stage and a sample copy per order, with one tap
   product per register,
@@ -504,8 +629,6 @@ netlist timing. The changes for 480 MHz are these:
   the period at 2^-14 samples,
 * the gain switch registered,
 * the zero-phase start products on the widths its estimates need.
-
-None of them adds a cycle to the loop.
 
 Other Figures
 -------------

@@ -21,7 +21,7 @@ PW50_BITS = 2.0
 # Design rates in Gb/s with their weights. The top rate is 3.6 Gb/s with a
 # frequency offset of +0.2 %, where the error is largest.
 DESIGN_RATES = ((3.6072, 10.0), (2.7, 1.0), (1.92, 1.0))
-REPORT_RATES = (3.6072, 3.6, 3.3, 3.0, 2.7, 2.4, 2.1, 1.92)
+REPORT_RATES = (3.6072, 3.6, 3.3, 3.0, 2.7, 2.4, 2.3, 2.1, 1.92)
 
 TAPS = 12
 FIRST_TAP = -5

@@ -222,6 +222,7 @@ module wgx_timing
   logic                                   nco_stop;
   logic        [COUNT_W-1:0]              nco_count;
   logic        [  LANES-1:0][  LANES-1:0] nco_base_hot;
+  logic        [  LANES-1:0][  LANES-1:0] nco_base_ahead;
   logic        [  LANES-1:0][   MU_W-1:0] nco_mu;
   logic        [  LANES-1:0][OWINDOW-1:0] nco_offs_hot;
   logic        [  LANES-1:0][   MU_W-1:0] nco_offs_mu;
@@ -252,6 +253,7 @@ module wgx_timing
       .o_stop      (nco_stop),
       .o_count     (nco_count),
       .o_base_hot  (nco_base_hot),
+      .o_base_ahead(nco_base_ahead),
       .o_mu        (nco_mu),
       .o_offs_hot  (nco_offs_hot),
       .o_offs_mu   (nco_offs_mu),
@@ -336,28 +338,36 @@ module wgx_timing
     end
   end
 
+  // The main bank picks its first words in the NCO cycle. The NCO then
+  // works on the block in v_next_r, which moves to v_this_r at the same edge.
   wgx_timing_horner #(
       .V_W    (V_W),
       .CUBIC_W(CUBIC_W),
-      .WINDOW (LANES)
+      .WINDOW (LANES),
+      .EARLY  (1'b1)
   ) u_main (
-      .i_clk   (i_clk),
-      .i_v     (v_this_r),
-      .i_sel   (nco_base_hot),
-      .i_mu    (nco_mu),
-      .o_sample(main_sample)
+      .i_clk      (i_clk),
+      .i_v        (v_this_r),
+      .i_v_ahead  (v_next_r),
+      .i_sel      (nco_base_hot),
+      .i_sel_ahead(nco_base_ahead),
+      .i_mu       (nco_mu),
+      .o_sample   (main_sample)
   );
 
   wgx_timing_horner #(
       .V_W    (V_W),
       .CUBIC_W(CUBIC_W),
-      .WINDOW (OWINDOW)
+      .WINDOW (OWINDOW),
+      .EARLY  (1'b0)
   ) u_offs (
-      .i_clk   (i_clk),
-      .i_v     (offs_window),
-      .i_sel   (nco_offs_hot),
-      .i_mu    (nco_offs_mu),
-      .o_sample(offs_sample)
+      .i_clk      (i_clk),
+      .i_v        (offs_window),
+      .i_v_ahead  (offs_window),
+      .i_sel      (nco_offs_hot),
+      .i_sel_ahead(nco_offs_hot),
+      .i_mu       (nco_offs_mu),
+      .o_sample   (offs_sample)
   );
 
   // -------------------------------------------------------------------------

@@ -25,6 +25,7 @@ module wgx_timing_nco
     output logic                                   o_stop,
     output logic        [COUNT_W-1:0]              o_count,
     output logic        [  LANES-1:0][  LANES-1:0] o_base_hot,
+    output logic        [  LANES-1:0][  LANES-1:0] o_base_ahead,
     output logic        [  LANES-1:0][   MU_W-1:0] o_mu,
     output logic        [  LANES-1:0][OWINDOW-1:0] o_offs_hot,
     output logic        [  LANES-1:0][   MU_W-1:0] o_offs_mu,
@@ -216,14 +217,22 @@ module wgx_timing_nco
   end
 
   // Horner selects leave as one-hot words, which spares the interpolators a
-  // decoder in front of their first multiply.
-  always_ff @(posedge i_clk) begin
+  // decoder in front of their first multiply. The main selects also leave
+  // unregistered, so the main interpolator can pick its first words in this
+  // cycle.
+  always_comb begin
     for (int k = 0; k < LANES; k++) begin
       logic [LANE_IDX_W-1:0] base;
-      logic [    OSEL_W-1:0] offs_sel;
-      base     = clamp && k == 0 ? '0 : past[k][FRAC_W+LANE_IDX_W-1:FRAC_W];
+      base            = clamp && k == 0 ? '0 : past[k][FRAC_W+LANE_IDX_W-1:FRAC_W];
+      o_base_ahead[k] = LANES'(1) << base;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      logic [OSEL_W-1:0] offs_sel;
       offs_sel = offs_cand[k][FRAC_W+OSEL_W-1:FRAC_W];
-      o_base_hot[k] <= LANES'(1) << base;
+      o_base_hot[k] <= o_base_ahead[k];
       o_mu[k]       <= clamp && k == 0 ? '0 : past[k][FRAC_W-1:MU_LSB];
       o_offs_hot[k] <= OWINDOW'(1) << offs_sel;
       o_offs_mu[k]  <= offs_cand[k][FRAC_W-1:MU_LSB];

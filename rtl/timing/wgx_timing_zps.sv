@@ -46,8 +46,7 @@ module wgx_timing_zps
   localparam int SP_RECIP_W = 12;
   localparam int NU_FULL_W = NU_W + SP_RECIP_W + 16;
   localparam logic signed [NU_FULL_W-1:0] NU_LIMIT = NU_FULL_W'(NU_MAX);
-  localparam int NU_DIFF_W = W_W + 11;
-  localparam int NU_PROD_W = NU_DIFF_W + SP_RECIP_W + 1;
+  localparam int NU_PROD_W = W_W + SP_RECIP_W + 1;
   localparam int NU_DROP = 12 - (RECIP_W - SP_RECIP_W);
   localparam int NU_TRIM = 11;
   localparam int NU_USE_W = NU_W - NU_TRIM;
@@ -60,9 +59,10 @@ module wgx_timing_zps
   localparam int WINDOWS = 2;
   localparam int LOAD_W = 13;
   localparam int T_DROP = 18;
-  localparam int STEP_DROP = 16;
+  localparam int STEP_DROP = 18;
+  localparam int STEP_TOP = STEP_FRAC_W + 2;
   localparam int PHASE_PROD_W = LOAD_W + STEP_W - T_DROP + 1;
-  localparam int PRELOAD_PROD_W = NU_USE_W + STEP_W - STEP_DROP + 1;
+  localparam int PRELOAD_PROD_W = NU_USE_W + STEP_TOP - STEP_DROP + 1;
   localparam int FLAG_STAGES = 2;
   localparam int TP_W = TGT_W + 2;
   localparam int TP_PROD_W = TP_W + 7;
@@ -104,7 +104,7 @@ module wgx_timing_zps
   logic        [               1:0]                         results_r;
   logic signed [           W_W-1:0]                         first_error_r;
   logic signed [           W_W-1:0]                         second_error_r;
-  logic signed [     NU_DIFF_W-1:0]                         difference_r;
+  logic signed [           W_W-1:0]                         difference_r;
   logic signed [     NU_PROD_W-1:0]                         nu_product_r;
   logic signed [      NU_USE_W-1:0]                         nu_r;
   logic signed [          NU_W-1:0]                         nu_full;
@@ -346,11 +346,11 @@ module wgx_timing_zps
   // -------------------------------------------------------------------------
   // Arithmetic, one multiply or one wide add a stage
   // -------------------------------------------------------------------------
-  // The difference of the two errors is taken as the second one arrives and
-  // shifted up by the spacing's leading zeros, so the product with the
-  // reciprocal needs a fixed shift only. Each stage runs every cycle on
-  // inputs that hold still while the sequence waits on it.
-  // The products take the period to 2^-10 samples, the step to 2^-12, the
+  // The difference of the two errors is taken as the second one arrives.
+  // Its product with the reciprocal is shifted up by the spacing's leading
+  // zeros a stage later, beside the clip, which keeps the multiply narrow.
+  // Each stage runs every cycle on inputs that hold still while the sequence
+  // waits on it. The products take the period to 2^-10 samples, the step to 2^-10, the
   // load error to 2^-13 T, the drift to 2^-21 T per T-sample and the
   // reciprocal to 12 bits, all well below what the phase and drift
   // estimates resolve, which keeps the multiplies short.
@@ -359,7 +359,7 @@ module wgx_timing_zps
   end
 
   assign difference = W_W'(angle_error) - first_error_r;
-  assign nu_shifted = NU_FULL_W'(nu_product_r >>> NU_DROP);
+  assign nu_shifted = (NU_FULL_W'(nu_product_r) <<< sp_lead_r) >>> NU_DROP;
 
   always_comb begin
     if (nu_shifted > NU_LIMIT) nu_full = NU_W'(NU_MAX);
@@ -368,7 +368,7 @@ module wgx_timing_zps
   end
 
   always_ff @(posedge i_clk) begin
-    difference_r <= NU_DIFF_W'(difference) <<< sp_lead_r;
+    difference_r <= difference;
     nu_product_r <= NU_PROD_W'(difference_r) * $signed({1'b0, sp_recip_r});
     nu_r <= NU_USE_W'(nu_full >>> NU_TRIM);
   end
@@ -389,7 +389,7 @@ module wgx_timing_zps
       elapsed_half_r <= HALF_W'({i_nco_index, 1'b0})
                         + HALF_W'(2 * (AHEAD + EARLY)) * HALF_W'(block_count_r) + half_base_r;
     end
-    preload_product_r <= PRELOAD_PROD_W'(nu_r) * $signed({1'b0, i_step[STEP_W-1:STEP_DROP]});
+    preload_product_r <= PRELOAD_PROD_W'(nu_r) * $signed({1'b0, i_step[STEP_TOP-1:STEP_DROP]});
     load_error_r <= LOAD_W'(((NU_USE_W + HALF_W)'(nu_r) * (NU_USE_W + HALF_W)'(elapsed_half_r)
                              + ((NU_USE_W + HALF_W)'(second_error_r) <<< DRIFT_DROP))
                             >>> (DRIFT_DROP + W_W - LOAD_W));

@@ -262,6 +262,11 @@ def main():
                 step_scale=1.003)
     stream.gate(later, 1.92, 0.001, 1500, MODE_LOOP | MODE_AVERAGE,
                 default_settings(quarter=2, phase_offset=3000), noise=0.0, target="pr4")
+    # The mid rates are measured and reported in a stream of their own.
+    middle = np.random.default_rng(SEED + 2)
+    for rate in (2.3, 3.0, 3.3):
+        stream.gate(middle, rate, 0.0, 1200, MODE_INTERP | MODE_REPORT, open_loop, noise=0.0,
+                    step_scale=1.003)
     stream.idle(60)
 
     # The channel scales with T, so one equalizer per target serves every rate.

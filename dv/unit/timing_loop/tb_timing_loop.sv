@@ -30,7 +30,7 @@ module tb;
   localparam int MODE_REPORT = 128;
   localparam real OFFS_WORST_LIMIT = 8.0;
   localparam real INTERP_LIMIT = -42.0;
-  localparam int INTERP_GATES = 4;
+  localparam int INTERP_GATES = 7;
   localparam int QUARTER_HOLD_MIN = 8;
   localparam int QUARTER_HOLD_MAX = 60;
   localparam int PREAMBLE_TAIL = 6;
@@ -542,6 +542,24 @@ module tb;
           worst_at = k;
         end
       end
+    end
+    // Group means around the zero-phase start load, printed with +trace
+    if ($test$plusargs("trace")) begin
+      string line;
+      line = "";
+      for (int k = zps_done_index - 2 * AVERAGE_T; k + AVERAGE_T <= n && k < zps_done_index + 480;
+           k += AVERAGE_T) begin
+        real mean;
+        mean = 0.0;
+        if (k < 0) continue;
+        for (int i = 0; i < AVERAGE_T; i++) begin
+          real position;
+          position = truth_position(g, instants[k+i]);
+          mean += position - $floor(position + 0.5);
+        end
+        line = {line, $sformatf(" %0.3f", mean / AVERAGE_T)};
+      end
+      $display("trace %0.2f Gb/s %0.2f %%:%s", gates[g].rate, 100.0 * gates[g].freq_offset, line);
     end
     $display(
         "loop %0.2f Gb/s %0.2f %% seed %0d gaps %0d: %0d T-samples for %0d bits, ZPS done at T %0d, %0d slips after it, residual phase max %0.4f T (at T %0d) rms %0.4f T over %0d windows",
