@@ -64,7 +64,8 @@ capture_scope          Every probe and trigger, pre beyond what was written, pre
                        = 32,768, trigger during a stalled drain, aborts, reset
 capture_latency        Front-end, timing and repacker latencies behind trigger placement
 stream_gates           Both sources, trailers, gates 64 cycles apart, OVERRUN with the
-                       exact bit count, TRUNCATED, aborts, reset
+                       exact bit count, TRUNCATED, aborts, reset, 65,535 gates in one
+                       stream
 histo_bins             Every source bin by bin, clamping, saturation at 4-bit bins,
                        several gates, readout backpressure, aborts, reset
 ====================== ===================================================================

@@ -18,7 +18,7 @@ SEED = 11
 LANES = 8
 BEAT_LAT = 2
 ABORT_LAT = 1
-WINDOW = 0x10000
+WINDOW = 0x200000
 WINDOW_BEATS = WINDOW // 16
 SENTINEL = (1 << 128) - 1 - 0x5A5A
 DONE, ABORTED, TRUNCATED, BUS_ERROR, OVERRUN = 0, 1, 7, 8, 9
@@ -409,6 +409,18 @@ def build():
     st.own = 0
     st.idle(30)
     st.gate(1200, 1, c["tag"])
+    st.idle(200)
+
+    # the largest gate count, mostly empty gates back to back, so the stream
+    # ends after gate 65,534 and every trailer carries its own gate number
+    c = st.arm(0, 0xFFFF, 0x20000, 0x100100)
+    st.idle(30)
+    st.gate(300, 1, c["tag"])
+    for _ in range(0xFFFF - 2):
+        st.gate(0, 1, c["tag"], lead=0 if rng.random() < 0.8 else rng.randint(1, 3))
+    st.gate(77, 1, c["tag"], lead=5)
+    st.idle(20)
+    st.gate(40, 1, c["tag"])
     st.idle(200)
     return st
 

@@ -6,9 +6,9 @@ module tb;
 
   import wgx_pkg::*;
 
-  localparam int MAX_CYCLES = 65536;
+  localparam int MAX_CYCLES = 262144;
   localparam int MAX_CMDS = 64;
-  localparam int MAX_BEATS = 65536;
+  localparam int MAX_BEATS = 131072;
   localparam int MAX_ERRORS = 10;
   localparam int REC_W = 8 + 48 + 32 + 32 + 32 + 4;
   localparam int CMD_W = 4 * 32 + 4 + 4 + 8;
