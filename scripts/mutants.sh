@@ -277,9 +277,10 @@ run_one() {
     return 0
   fi
 
-  # A row whose test is eqy is settled by its equivalence proof instead.
+  # A row whose test is eqy is settled by its equivalence proof instead. It
+  # runs in the copy, so that the mutated file it writes stays in BUILD_DIR.
   if [[ $test == eqy ]]; then
-    if (cd "$ROOT" && timeout "$MUTANT_TIMEOUT" eqy -f -d "$dir/eqy" \
+    if (cd "$copy" && timeout "$MUTANT_TIMEOUT" eqy -f -d "$dir/eqy" \
       "dv/mutants/equivalence/$id/$id.eqy") > "$dir/run.log" 2>&1; then
       echo EQUIVALENT > "$dir/result"
     else
