@@ -18,7 +18,7 @@ Front End
 Pipeline
 --------
 
-The front end has a latency of five cycles from i_sample to o_fe. The gate,
+The front end has a latency of six cycles from i_sample to o_fe. The gate,
 start, index and valid flags travel with their samples. The gate context of a
 gate that rises in cycle g is first used in cycle g + 3, one cycle after it is
 presented, because the setup fields pass through a register before any
@@ -31,8 +31,9 @@ Stage     Operation                        Format of the result
 1         Register input and gate          ADC, signed 8 bits
 2         x = sat(4 * adc - dc)            Q8.2, 10 bits
 3         x * x                            Q16.4, 20 bits
-4         y = sat(x + a * x^2)             Q9.2, 11 bits
-5         out = sat(round(y * g / 256))    10 bits, fe_t
+4         asym * x^2                       Signed, 31 bits
+5         y = sat(x + a * x^2)             Q9.2, 11 bits
+6         out = sat(round(y * g / 256))    10 bits, fe_t
 ========= ================================ ===================================
 
 DC Offset Loop

@@ -59,10 +59,10 @@ package wgx_capture_pkg;
   // A front-end sample peaks in the T-sample at its instant 11 cycles later,
   // and the timing probe leads the T-samples of its NCO cycle by 2. Both are
   // measured on wgx_timing by the unit test capture_latency. The front end
-  // itself takes 5 cycles (Sample Path Arithmetic).
+  // itself takes 6 cycles (Sample Path Arithmetic).
   localparam int LAT_TIMING_TV = 11;
   localparam int LAT_PROBE_TV = 2;
-  localparam int LAT_FRONTEND = 5;
+  localparam int LAT_FRONTEND = 6;
 
   localparam int LAT_TIMING = LAT_PROBE_TV + LAT_REPACK + LAT_INTERP;
   localparam int LAT_FE = LAT_TIMING_TV + LAT_REPACK + LAT_INTERP;

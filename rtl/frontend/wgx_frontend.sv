@@ -186,18 +186,24 @@ module wgx_frontend
   // -------------------------------------------------------------------------
   // Asymmetry, x + a * x^2 with a = asym / 512 at full scale
   // -------------------------------------------------------------------------
-  logic                     s2_valid_r;
-  logic                     s2_gate_r;
-  logic                     s2_start_r;
-  logic                     s2_index_r;
-  logic signed [   X_W-1:0] s2_x_r     [LANES];
-  logic signed [  SQ_W-1:0] s2_sq_r    [LANES];
-  logic                     s3_valid_r;
-  logic                     s3_gate_r;
-  logic                     s3_start_r;
-  logic                     s3_index_r;
-  logic signed [Y_W_FE-1:0] s3_y_r     [LANES];
-  logic signed [Y_W_FE-1:0] s3_y_nxt   [LANES];
+  logic                        s2_valid_r;
+  logic                        s2_gate_r;
+  logic                        s2_start_r;
+  logic                        s2_index_r;
+  logic signed [      X_W-1:0] s2_x_r     [LANES];
+  logic signed [     SQ_W-1:0] s2_sq_r    [LANES];
+  logic                        sa_valid_r;
+  logic                        sa_gate_r;
+  logic                        sa_start_r;
+  logic                        sa_index_r;
+  logic signed [      X_W-1:0] sa_x_r     [LANES];
+  logic signed [ASYM_PROD_W:0] sa_prod_r  [LANES];
+  logic                        s3_valid_r;
+  logic                        s3_gate_r;
+  logic                        s3_start_r;
+  logic                        s3_index_r;
+  logic signed [   Y_W_FE-1:0] s3_y_r     [LANES];
+  logic signed [   Y_W_FE-1:0] s3_y_nxt   [LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -205,6 +211,10 @@ module wgx_frontend
       s2_gate_r  <= 1'b0;
       s2_start_r <= 1'b0;
       s2_index_r <= 1'b0;
+      sa_valid_r <= 1'b0;
+      sa_gate_r  <= 1'b0;
+      sa_start_r <= 1'b0;
+      sa_index_r <= 1'b0;
       s3_valid_r <= 1'b0;
       s3_gate_r  <= 1'b0;
       s3_start_r <= 1'b0;
@@ -214,10 +224,14 @@ module wgx_frontend
       s2_gate_r  <= s1_gate_r;
       s2_start_r <= s1_start_r;
       s2_index_r <= s1_index_r;
-      s3_valid_r <= s2_valid_r;
-      s3_gate_r  <= s2_gate_r;
-      s3_start_r <= s2_start_r;
-      s3_index_r <= s2_index_r;
+      sa_valid_r <= s2_valid_r;
+      sa_gate_r  <= s2_gate_r;
+      sa_start_r <= s2_start_r;
+      sa_index_r <= s2_index_r;
+      s3_valid_r <= sa_valid_r;
+      s3_gate_r  <= sa_gate_r;
+      s3_start_r <= sa_start_r;
+      s3_index_r <= sa_index_r;
     end
   end
 
@@ -228,12 +242,20 @@ module wgx_frontend
     end
   end
 
+  // The product takes a stage of its own, because multiply, add and
+  // saturation together miss the clock.
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      sa_x_r[k]    <= s2_x_r[k];
+      sa_prod_r[k] <= (ASYM_PROD_W + 1)'(asym_r) * (ASYM_PROD_W + 1)'(s2_sq_r[k]);
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       logic signed [  ASYM_PROD_W:0] bent;
       logic signed [   Y_W_FE+1:0] sum;
-      bent = (ASYM_PROD_W + 1)'(asym_r) * (ASYM_PROD_W + 1)'(s2_sq_r[k])
-             + ((ASYM_PROD_W + 1)'(s2_x_r[k]) <<< ASYM_DROP)
+      bent = sa_prod_r[k] + ((ASYM_PROD_W + 1)'(sa_x_r[k]) <<< ASYM_DROP)
              + (ASYM_PROD_W + 1)'(1 << (ASYM_DROP - 1));
       sum = (Y_W_FE + 2)'(bent >>> ASYM_DROP);
       if (sum > (Y_W_FE + 2)'(Y_MAX)) s3_y_nxt[k] = Y_W_FE'(Y_MAX);
@@ -258,7 +280,7 @@ module wgx_frontend
   // gain for a start block, so the multiply reads a register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) gain_use_r <= 12'd256;
-    else if (s2_start_r) gain_use_r <= i_ctx.setup.fe_gain;
+    else if (sa_start_r) gain_use_r <= i_ctx.setup.fe_gain;
     else gain_use_r <= gain_nxt[GACC_W-1:GAIN_FRAC];
   end
 

@@ -7,7 +7,7 @@
 module tb;
   import wgx_pkg::*;
 
-  localparam int LATENCY = 5;
+  localparam int LATENCY = 6;
   localparam int SEED = 7;
   localparam int WATCHDOG = 20000;
   localparam real PI = 3.14159265358979;
