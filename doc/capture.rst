@@ -83,7 +83,7 @@ registered, and the write data register loads every cycle because a hold
 multiplexer in front of its nine macro loads does not meet the clock.
 
 The ring holds 512 cycles more than the largest pre + post of 4,096 cycles.
-The margin covers the move back of a trigger (at most 284 cycles, see the
+The margin covers the move back of a trigger (at most 285 cycles, see the
 latency table) and the few cycles that are written after the post part is
 complete, so the cycles from T0 - pre / 8 are never overwritten.
 
@@ -149,7 +149,7 @@ interpolated  266     Equalizer filter 2, then DET_LATENCY + CHK_LATENCY in the
                       alignment line, which meets the checker output
 timing        270     Timing probe to T-samples 2, repacker 2, then 266
 front end     279     Front end to T-samples 11, repacker 2, then 266
-ADC           284     Front end 5, then 279
+ADC           285     Front end 6, then 279
 ============= ======= =========================================================
 
 The repacker holds a T-sample for 1 to 3 cycles (Repacker and Equalizer
