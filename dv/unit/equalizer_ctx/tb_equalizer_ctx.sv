@@ -66,11 +66,12 @@ module tb;
     chan_noise = 2;
 
     // A adapts on EPR4. B is a new command on PR4 with fixed taps, so late
-    // steps of A must not reach B's taps. C has no command, D and E are one
-    // adapting command whose taps carry over. C adapts on the default
-    // eq_adapt of a gate without a command.
+    // steps of A must not reach B's taps. C1 and C2 have no command and load
+    // the committed taps, C2 adapting on the default eq_adapt. D and E are
+    // one adapting command whose taps carry over.
     run_gate(sector(1'b1, 1'b1, 1'b1, TGT_EPR4));
     run_gate(sector(1'b1, 1'b1, 1'b0, TGT_PR4));
+    run_gate(sector(1'b0, 1'b0, 1'b0, TGT_CUSTOM));
     run_gate(sector(1'b0, 1'b0, 1'b1, TGT_CUSTOM));
     run_gate(sector(1'b1, 1'b1, 1'b1, TGT_EPR4));
     run_gate(sector(1'b1, 1'b0, 1'b1, TGT_PR4));
