@@ -190,6 +190,9 @@ Bits   Field             Meaning
 7      SETUP_COMMIT      Same as CONTROL bit 0
 ====== ================= ==================================================
 
+A busy bit stays set until the record of its command has been handed to the
+record writer.
+
 IRQ_STATUS and IRQ_ENABLE share the bit layout below. A cause bit is set by
 its event and cleared by writing one to it. If an event and a clearing write
 meet in one cycle, the bit stays set. o_irq is high while any bit of
