@@ -63,7 +63,9 @@ average gates with the primary tag.
 The capture unit waits for the index pulse of a scope with wait_index
 itself, so the dispatcher arms it at once. An abort pulse goes to a unit only
 while it is armed and has not reported done, never in the cycle of its arm
-pulse or of its done.
+pulse or of its done. The averager and the other three units share one abort
+handshake and one capture of the unit's status, flags, result and byte count
+at done, so these rules and the record fields below are the same for all four.
 
 Gate Context
 ============

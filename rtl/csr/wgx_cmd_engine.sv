@@ -45,7 +45,6 @@ module wgx_cmd_engine
 );
 
   localparam int GATES_W = 16;
-  localparam int FLAG_BUS_ERROR = 1;
 
   typedef enum logic [1:0] {
     ENG_IDLE,
@@ -57,44 +56,59 @@ module wgx_cmd_engine
   desc_t                       desc_r;
   logic                        tag_r;
   logic                        arm_r;
-  logic                        abort_wait_r;
-  logic                        abort_sent_r;
-  logic                        aborting_r;
   logic                        index_seen_r;
-  logic                        opened_r;
   logic       [   GATES_W-1:0] gates_left_r;
   logic                        gates_all_r;
   logic                        gate_own_r;
   logic                        gate_tag_r;
-  status_e                     status_r;
-  logic       [           3:0] flags_r;
   logic       [AXI_ADDR_W-1:0] address_r;
-  logic       [          31:0] length_r;
-  result_t                     result_r;
 
   desc_head_t                  head;
   logic                        running;
   logic                        abort_seen;
   logic                        abort_pulse;
+  logic                        aborting;
   logic                        unit_done;
+  logic                        unit_end;
   logic                        start_ok;
   logic                        own_now;
-  logic                        bus_error;
 
-  assign head = desc_head_t'(desc_r[0]);
+  assign head    = desc_head_t'(desc_r[0]);
   assign running = (state_r == ENG_RUN);
-  assign unit_done = running && i_rsp.done;
 
-  // The abort pulse waits for the cycle after arm and is dropped once the
-  // unit reports done, so the unit never sees arm and abort together.
-  assign abort_seen = running && (i_abort || abort_wait_r);
-  assign abort_pulse = abort_seen && !arm_r && !abort_sent_r && !i_rsp.done;
+  // -------------------------------------------------------------------------
+  // Unit handshake
+  // -------------------------------------------------------------------------
+  wgx_cmd_handshake u_handshake (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_arm        (i_arm),
+      .i_run        (running),
+      .i_cmd_arm    (arm_r),
+      .i_abort      (i_abort),
+      .i_unit_status(i_rsp.status),
+      .i_unit_done  (i_rsp.done),
+      .i_unit_flags (i_rsp.flags),
+      .i_unit_result(i_rsp.result),
+      .i_data_open  (i_data_open),
+      .i_data_error (i_data_error),
+      .i_data_bytes (i_data_bytes),
+      .o_abort_seen (abort_seen),
+      .o_abort_pulse(abort_pulse),
+      .o_aborting   (aborting),
+      .o_unit_done  (unit_done),
+      .o_end        (unit_end),
+      .o_status     (o_rec_status),
+      .o_flags      (o_rec_flags),
+      .o_length     (o_rec_length),
+      .o_result     (o_rec_result)
+  );
 
   // -------------------------------------------------------------------------
   // Gate ownership
   // -------------------------------------------------------------------------
   assign start_ok = !COUNT_GATES || !head.wait_index || index_seen_r;
-  assign own_now  = running && !aborting_r && !abort_seen && !i_rsp.done && start_ok &&
+  assign own_now  = running && !aborting && !abort_seen && !i_rsp.done && start_ok &&
                     (!COUNT_GATES || gates_all_r || gates_left_r != '0);
 
   always_ff @(posedge i_clk) begin
@@ -110,26 +124,16 @@ module wgx_cmd_engine
   // -------------------------------------------------------------------------
   // Command state
   // -------------------------------------------------------------------------
-  assign bus_error = opened_r && i_data_error;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= ENG_IDLE;
       desc_r       <= '0;
       tag_r        <= 1'b0;
       arm_r        <= 1'b0;
-      abort_wait_r <= 1'b0;
-      abort_sent_r <= 1'b0;
-      aborting_r   <= 1'b0;
       index_seen_r <= 1'b0;
-      opened_r     <= 1'b0;
       gates_left_r <= '0;
       gates_all_r  <= 1'b0;
-      status_r     <= ST_DONE;
-      flags_r      <= '0;
       address_r    <= '0;
-      length_r     <= '0;
-      result_r     <= '0;
     end else begin
       arm_r <= 1'b0;
 
@@ -138,11 +142,7 @@ module wgx_cmd_engine
           if (i_arm) begin
             desc_r       <= i_desc;
             tag_r        <= !tag_r;
-            abort_wait_r <= 1'b0;
-            abort_sent_r <= 1'b0;
-            aborting_r   <= 1'b0;
             index_seen_r <= 1'b0;
-            opened_r     <= 1'b0;
             gates_left_r <= i_desc[2][GATES_W-1:0];
             gates_all_r  <= (i_desc[2][GATES_W-1:0] == '0);
             address_r    <= i_window_base + AXI_ADDR_W'({i_desc[4][31:8], 8'h00});
@@ -153,20 +153,11 @@ module wgx_cmd_engine
 
         ENG_RUN: begin
           index_seen_r <= index_seen_r || i_index;
-          opened_r     <= opened_r || i_data_open;
-          abort_wait_r <= abort_seen && !abort_pulse && !i_rsp.done;
-          abort_sent_r <= abort_sent_r || abort_pulse;
-          aborting_r   <= aborting_r || abort_seen;
           if (i_rise && own_now && gates_left_r != '0) begin
             gates_left_r <= gates_left_r - 1'b1;
           end
           if (i_rsp.done) begin
             state_r <= ENG_RECORD;
-            status_r <= (i_rsp.status == ST_DONE && bus_error) ? ST_BUS_ERROR : i_rsp.status;
-            flags_r <= i_rsp.flags;
-            flags_r[FLAG_BUS_ERROR] <= i_rsp.flags[FLAG_BUS_ERROR] || bus_error;
-            length_r <= opened_r ? i_data_bytes : '0;
-            result_r <= i_rsp.result;
           end
         end
 
@@ -195,18 +186,12 @@ module wgx_cmd_engine
   assign o_gate.own    = gate_own_r;
   assign o_gate.tag    = gate_tag_r;
 
-  // An abort is the end of the command for the record order, even though
-  // its record waits for the unit.
-  assign o_end         = (abort_seen && !aborting_r) || (unit_done && !aborting_r && !abort_seen);
+  assign o_end         = unit_end;
   assign o_unit_done   = unit_done;
   assign o_busy        = (state_r != ENG_IDLE);
   assign o_free        = (state_r == ENG_IDLE);
   assign o_rec_ready   = (state_r == ENG_RECORD);
-  assign o_rec_status  = status_r;
-  assign o_rec_flags   = flags_r;
   assign o_rec_address = address_r;
-  assign o_rec_length  = length_r;
-  assign o_rec_result  = result_r;
 
   // -------------------------------------------------------------------------
   // Assertions

@@ -63,7 +63,6 @@ module wgx_cmd_primary
 
   localparam int RUN_W = 8;
   localparam int INFLIGHT_W = 8;
-  localparam int FLAG_BUS_ERROR = 1;
   // Cycles from the end of a measure to its record, covering the stop pulse
   // register and the four cycles statistics needs to settle its counters.
   localparam int SETTLE_CYCLES = 5;
@@ -87,16 +86,9 @@ module wgx_cmd_primary
   logic          [     CNT_W-1:0] bits_r;
   status_e                        status_r;
   logic                           counters_r;
-  logic          [           3:0] flags_r;
   logic          [AXI_ADDR_W-1:0] address_r;
-  logic          [          31:0] length_r;
-  result_t                        result_r;
   logic                           started_r;
   logic                           index_seen_r;
-  logic                           opened_r;
-  logic                           abort_wait_r;
-  logic                           abort_sent_r;
-  logic                           aborting_r;
   logic          [           2:0] settle_r;
   logic          [     RUN_W-1:0] sync_run_r;
   logic          [     RUN_W-1:0] lock_run_r;
@@ -136,10 +128,11 @@ module wgx_cmd_primary
   logic unit_run;
   logic abort_seen;
   logic abort_pulse;
+  logic aborting;
   logic unit_done;
-  logic bus_error;
+  logic unit_end;
 
-  assign start = (state_r == PRI_ARMED) && i_rise && !i_abort && !abort_seen && !aborting_r &&
+  assign start = (state_r == PRI_ARMED) && i_rise && !i_abort && !abort_seen && !aborting &&
                  (!head.wait_index || index_seen_r);
 
   // Measure. A gate without a mark is a sync miss only, so it leaves the run
@@ -159,15 +152,41 @@ module wgx_cmd_primary
   // Average. The averager decides its end, and an abort reaches it one cycle
   // after arm at the earliest.
   assign unit_run = average_r && (state_r == PRI_ARMED || state_r == PRI_ACTIVE);
-  assign abort_seen = unit_run && (i_abort || abort_wait_r);
-  assign abort_pulse = abort_seen && !arm_r && !abort_sent_r && !i_rsp.done;
-  assign unit_done = unit_run && i_rsp.done;
   assign rise_average = average_r && i_rise &&
-                        (start || (state_r == PRI_ACTIVE && !aborting_r && !abort_seen &&
+                        (start || (state_r == PRI_ACTIVE && !aborting && !abort_seen &&
                                    !i_rsp.done));
-  assign bus_error = opened_r && i_data_error;
 
   assign o_commit = start && head.commit_setup && i_commit_pending;
+
+  // -------------------------------------------------------------------------
+  // Averager handshake
+  // -------------------------------------------------------------------------
+  status_e unit_status;
+
+  wgx_cmd_handshake u_handshake (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_arm        (i_arm),
+      .i_run        (unit_run),
+      .i_cmd_arm    (arm_r),
+      .i_abort      (i_abort),
+      .i_unit_status(i_rsp.status),
+      .i_unit_done  (i_rsp.done),
+      .i_unit_flags (i_rsp.flags),
+      .i_unit_result(i_rsp.result),
+      .i_data_open  (i_data_open),
+      .i_data_error (i_data_error),
+      .i_data_bytes (i_data_bytes),
+      .o_abort_seen (abort_seen),
+      .o_abort_pulse(abort_pulse),
+      .o_aborting   (aborting),
+      .o_unit_done  (unit_done),
+      .o_end        (unit_end),
+      .o_status     (unit_status),
+      .o_flags      (o_rec_flags),
+      .o_length     (o_rec_length),
+      .o_result     (o_rec_result)
+  );
 
   // -------------------------------------------------------------------------
   // Command state
@@ -182,16 +201,9 @@ module wgx_cmd_primary
       bits_r       <= '0;
       status_r     <= ST_DONE;
       counters_r   <= 1'b0;
-      flags_r      <= '0;
       address_r    <= '0;
-      length_r     <= '0;
-      result_r     <= '0;
       started_r    <= 1'b0;
       index_seen_r <= 1'b0;
-      opened_r     <= 1'b0;
-      abort_wait_r <= 1'b0;
-      abort_sent_r <= 1'b0;
-      aborting_r   <= 1'b0;
       settle_r     <= '0;
       sync_run_r   <= '0;
       lock_run_r   <= '0;
@@ -209,21 +221,9 @@ module wgx_cmd_primary
         lock_limit_r <= i_lock_fail_gates;
       end
 
-      // Averager handshake
-      if (unit_run) begin
-        opened_r     <= opened_r || i_data_open;
-        abort_wait_r <= abort_seen && !abort_pulse && !i_rsp.done;
-        abort_sent_r <= abort_sent_r || abort_pulse;
-        aborting_r   <= aborting_r || abort_seen;
-      end
       if (unit_done) begin
-        state_r <= PRI_RECORD;
-        status_r <= (i_rsp.status == ST_DONE && bus_error) ? ST_BUS_ERROR : i_rsp.status;
+        state_r    <= PRI_RECORD;
         counters_r <= 1'b0;
-        flags_r <= i_rsp.flags;
-        flags_r[FLAG_BUS_ERROR] <= i_rsp.flags[FLAG_BUS_ERROR] || bus_error;
-        length_r <= opened_r ? i_data_bytes : '0;
-        result_r <= i_rsp.result;
       end
 
       case (state_r)
@@ -236,14 +236,7 @@ module wgx_cmd_primary
             tag_r        <= !tag_r;
             bits_r       <= {i_desc[3][CNT_W-33:0], i_desc[2]};
             counters_r   <= 1'b0;
-            flags_r      <= '0;
-            length_r     <= '0;
-            result_r     <= '0;
             index_seen_r <= 1'b0;
-            opened_r     <= 1'b0;
-            abort_wait_r <= 1'b0;
-            abort_sent_r <= 1'b0;
-            aborting_r   <= 1'b0;
             address_r    <= '0;
             if (arm_head.opcode == OP_AVERAGE) begin
               address_r <= i_window_base + AXI_ADDR_W'({i_desc[4][31:8], 8'h00});
@@ -382,19 +375,15 @@ module wgx_cmd_primary
     o_cmd.desc  = desc_r;
   end
 
-  // An abort is the end of an average for the record order, even though its
-  // record waits for the averager.
-  assign o_end = end_now || (!average_r && state_r == PRI_ARMED && i_abort) ||
-                 (abort_seen && !aborting_r) || (unit_done && !aborting_r && !abort_seen);
+  assign o_end = end_now || (!average_r && state_r == PRI_ARMED && i_abort) || unit_end;
   assign o_busy = (state_r != PRI_IDLE);
   assign o_free = (state_r == PRI_IDLE);
   assign o_rec_ready = (state_r == PRI_RECORD);
-  assign o_rec_status = status_r;
+  // status_r holds the ends of a measure only, and an average records the
+  // status its handshake captured.
+  assign o_rec_status = average_r ? unit_status : status_r;
   assign o_rec_counters = counters_r;
-  assign o_rec_flags = flags_r;
   assign o_rec_address = address_r;
-  assign o_rec_length = length_r;
-  assign o_rec_result = result_r;
 
   // -------------------------------------------------------------------------
   // Assertions
