@@ -13,6 +13,8 @@ module tb;
   localparam int STIM_W = 104;
   localparam int MAX_REPORTS = 12;
   localparam int HISTORY = 1 << 12;
+  localparam logic [31:0] WINDOW_SIZE = 32'hFFFF_FF00;
+  localparam int MAX_DONE_DELAY = 38;
 
   // Case flags
   localparam int CHECK_RESULT = 1;
@@ -33,6 +35,12 @@ module tb;
   logic      [     31:0] user_rdata;
   dma_req_t              dma_req;
   dma_rsp_t              dma_rsp;
+  logic                  dma_stall;
+  logic      [      7:0] dma_done_delay;
+  logic                  dma_write;
+  logic      [     31:0] dma_write_beat;
+  logic      [    127:0] dma_write_data;
+  int                    dma_violations;
 
   logic      [STIM_W-1:0] stim_mem  [MAX_STIM];
   logic      [     127:0] beat_mem  [MAX_BEATS];
@@ -46,11 +54,7 @@ module tb;
   int                    cycle = 0;
   int                    done_count = 0;
   int                    ready_percent = 100;
-  int                    region_beats = 0;
-  int                    region_limit = 0;
-  int                    close_at = -1;
   int                    abort_cycle = -1;
-  bit                    region_open = 0;
   logic      [     127:0] got_beats[$];
   logic      [      31:0] open_offset;
   logic      [      31:0] open_length;
@@ -97,55 +101,46 @@ module tb;
   end
 
   // -------------------------------------------------------------------------
-  // DMA client model
+  // DMA client
   // -------------------------------------------------------------------------
+  // Ready is high in the case's share of cycles, and done follows a close 2
+  // to 40 cycles later. The open window ends each region at its own length.
+  tb_dma_stub u_dma (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_req        (dma_req),
+      .o_rsp        (dma_rsp),
+      .i_window_size(WINDOW_SIZE),
+      .i_stall      (dma_stall),
+      .i_error      (1'b0),
+      .i_done_delay (dma_done_delay),
+      .o_write      (dma_write),
+      .o_write_beat (dma_write_beat),
+      .o_write_data (dma_write_data),
+      .o_violations (dma_violations)
+  );
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      region_open = 0;
-      close_at = -1;
-      dma_rsp.done <= 1'b0;
-      dma_rsp.ready <= 1'b0;
-    end else begin
-      dma_rsp.done <= 1'b0;
-      if (dma_req.valid && dma_rsp.ready) begin
-        if (!region_open) begin
-          fail("beat outside an open region");
-        end
+    dma_stall      <= ($urandom_range(1, 100) > ready_percent);
+    dma_done_delay <= 8'($urandom_range(0, MAX_DONE_DELAY));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dma_write) begin
         if (abort_cycle >= 0) begin
           fail("beat taken after the abort");
         end
-        got_beats.push_back(dma_req.data);
-        region_beats++;
+        got_beats.push_back(dma_write_data);
       end
       if (dma_req.open) begin
-        if (region_open) begin
-          fail("open while a region is open");
-        end
-        region_open = 1;
         opens++;
         open_offset = dma_req.offset;
         open_length = dma_req.length;
-        region_beats = 0;
-        region_limit = (dma_req.length == 0) ? MAX_BEATS : int'(dma_req.length >> 4);
       end
       if (dma_req.close || dma_req.discard) begin
-        if (!region_open) begin
-          fail("close without an open region");
-        end
-        if (dma_req.close && dma_req.discard) begin
-          fail("close and discard together");
-        end
-        close_at = cycle + $urandom_range(2, 40);
         closes++;
       end
-      if (close_at >= 0 && cycle >= close_at) begin
-        dma_rsp.done <= 1'b1;
-        region_open = 0;
-        close_at = -1;
-      end
-      dma_rsp.ready <= region_open && !dma_req.close && !dma_req.discard && close_at < 0 &&
-                       (region_beats < region_limit) && ($urandom_range(1, 100) <= ready_percent);
-      dma_rsp.full <= region_open && (region_beats >= region_limit);
     end
   end
 
@@ -323,12 +318,13 @@ module tb;
     string build;
     int    cases;
 
-    rst_n    = 1'b0;
-    ctx      = '0;
-    align    = '0;
-    chk      = '0;
-    cmd      = '0;
-    dma_rsp  = '0;
+    rst_n          = 1'b0;
+    ctx            = '0;
+    align          = '0;
+    chk            = '0;
+    cmd            = '0;
+    dma_stall      = 1'b0;
+    dma_done_delay = '0;
     for (int k = 0; k < HISTORY; k++) begin
       qhist[k] = '0;
     end
@@ -368,6 +364,9 @@ module tb;
       end
     end
 
+    if (dma_violations != 0) begin
+      fail($sformatf("%0d DMA protocol violations", dma_violations));
+    end
     $display("averager: %0d cases, %0d mismatches", cases, errors);
     if (errors == 0) begin
       $display("TEST PASSED");

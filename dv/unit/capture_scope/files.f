@@ -1,4 +1,5 @@
 -f rtl/common/common.f
 dv/macros/fakeram7_256x256.sv
 -f rtl/capture/capture.f
+dv/common/tb_dma_stub.sv
 dv/unit/capture_scope/tb_capture_scope.sv

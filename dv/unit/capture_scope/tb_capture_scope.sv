@@ -13,6 +13,7 @@ module tb;
   localparam int MAX_ERRORS = 10;
   localparam int MARGIN = 4;
   localparam int DONE_DELAY = 6;
+  localparam logic [31:0] WINDOW_SIZE = 32'hFFFF_FF00;
   localparam int ABORT_DELAY = 20;
   localparam int RESET_CYCLES = 3;
 
@@ -64,6 +65,11 @@ module tb;
   eng_rsp_t                    rsp;
   dma_req_t                    dma_req;
   dma_rsp_t                    dma_rsp;
+  logic                        dma_stall;
+  logic                        dma_write;
+  logic          [       31:0] dma_write_beat;
+  logic          [      127:0] dma_write_data;
+  int                          dma_violations;
 
   logic          [ STIM_W-1:0] stim_mem     [MAX_CYCLES];
   logic          [SCOPE_W-1:0] scope_mem    [MAX_SCOPES];
@@ -106,6 +112,23 @@ module tb;
       .i_dma_rsp     (dma_rsp)
   );
 
+  // The window is left open so that each region ends at its own length, and
+  // the stand-in's done comes DONE_DELAY cycles after the close or discard.
+  tb_dma_stub u_dma (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_req        (dma_req),
+      .o_rsp        (dma_rsp),
+      .i_window_size(WINDOW_SIZE),
+      .i_stall      (dma_stall),
+      .i_error      (1'b0),
+      .i_done_delay (8'(DONE_DELAY - 2)),
+      .o_write      (dma_write),
+      .o_write_beat (dma_write_beat),
+      .o_write_data (dma_write_data),
+      .o_violations (dma_violations)
+  );
+
   // -------------------------------------------------------------------------
   // Helpers
   // -------------------------------------------------------------------------
@@ -145,14 +168,9 @@ module tb;
   int     abort_cycle = -1;
   logic   force_stall = 1'b0;
 
-  // DMA stand-in
-  logic   region_open = 1'b0;
-  logic   calc = 1'b0;
-  logic   closing = 1'b0;
-  int     done_at = -1;
+  // DMA beats
   int     dma_done_cycle = -1;
   int     beats = 0;
-  int     region_beats = 0;
   int     last_beat_cycle = -1;
 
   task automatic finish_scope(int k);
@@ -247,7 +265,6 @@ module tb;
   always @(negedge clk) begin
     stim_t s;
     desc_t desc;
-    logic  ready;
     if (started) begin
       s                   = stim_t'(stim_mem[cycle]);
       desc                = desc_t'(desc_mem[scope_index]);
@@ -281,9 +298,6 @@ module tb;
         reset_scope(scope_index);
         active      = 1'b0;
         force_stall = 1'b0;
-        region_open = 1'b0;
-        closing     = 1'b0;
-        calc        = 1'b0;
         scope_index++;
       end
 
@@ -303,7 +317,6 @@ module tb;
           abort_cycle     = -1;
           force_stall     = 1'b0;
           beats           = 0;
-          region_beats    = int'(current.region_beats);
           dma_done_cycle  = -1;
           last_beat_cycle = -1;
         end
@@ -314,46 +327,14 @@ module tb;
         end
       end
 
-      // DMA stand-in
-      ready = rst_n && region_open && !calc && !closing && beats < region_beats && !s.stall &&
-          !force_stall;
-      dma_rsp.ready = ready;
-      dma_rsp.full = region_open && beats == region_beats;
-      dma_rsp.error = 1'b0;
-      dma_rsp.bytes = 32'(16 * beats);
-      dma_rsp.done = closing && cycle == done_at;
-
-      if (rst_n && dma_req.valid && (!region_open || closing)) begin
-        fail($sformatf("beat offered outside an open region in cycle %0d", cycle));
-      end
-      if (dma_req.valid && ready) begin
-        if (beats >= region_beats) fail("beat past the region end");
-        got[beats]      = dma_req.data;
-        beats           = beats + 1;
-        last_beat_cycle = cycle;
-        if (current.mode == 8'd2 && beats == int'(current.arg)) begin
-          force_stall = 1'b1;
-          abort_at    = cycle + ABORT_DELAY;
-        end
-      end
+      // DMA region and stall
+      dma_stall = s.stall || force_stall;
       if (dma_rsp.done) begin
-        region_open    = 1'b0;
-        closing        = 1'b0;
         dma_done_cycle = cycle;
       end
-      if (calc) calc = 1'b0;
       if (rst_n && dma_req.open) begin
-        if (region_open) fail("region opened twice");
         if (dma_req.offset != desc[4]) fail("region offset");
         if (dma_req.length != desc[5]) fail("region length");
-        region_open = 1'b1;
-        calc        = 1'b1;
-      end
-      if (rst_n && (dma_req.close || dma_req.discard)) begin
-        if (!region_open || closing) fail("close without an open region");
-        if (dma_req.close && dma_req.discard) fail("close and discard together");
-        closing = 1'b1;
-        done_at = cycle + DONE_DELAY;
       end
 
       // result
@@ -375,12 +356,32 @@ module tb;
         if (scope_index != scopes) begin
           fail($sformatf("only %0d of %0d scopes ended", scope_index, scopes));
         end
+        if (dma_violations != 0) begin
+          fail($sformatf("%0d DMA protocol violations", dma_violations));
+        end
         if (errors == 0) begin
           $display("TEST PASSED");
         end else begin
           $display("TEST FAILED: %0d mismatches", errors);
         end
         $finish;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Accepted beats
+  // -------------------------------------------------------------------------
+  // A beat is taken at the rising edge that ends its cycle, so cycle is
+  // already one ahead here. A mode 2 scope stalls the port after its beat.
+  always @(posedge clk) begin
+    if (started && dma_write) begin
+      if (beats < MAX_BEATS) got[beats] = dma_write_data;
+      beats           = beats + 1;
+      last_beat_cycle = cycle - 1;
+      if (current.mode == 8'd2 && beats == int'(current.arg)) begin
+        force_stall = 1'b1;
+        abort_at    = cycle - 1 + ABORT_DELAY;
       end
     end
   end
@@ -401,7 +402,7 @@ module tb;
     chk          = '0;
     timing       = '0;
     cmd          = '0;
-    dma_rsp      = '0;
+    dma_stall    = 1'b0;
     if (!$value$plusargs("build=%s", build)) begin
       $display("TEST FAILED: no +build=DIR given");
       $fatal(1, "no build folder");

@@ -1,5 +1,5 @@
 -f rtl/common/common.f
 dv/macros/fakeregfile_128x64.sv
 -f rtl/histo/histo.f
-dv/unit/stream_gates/tb_dma_stub.sv
+dv/common/tb_dma_stub.sv
 dv/unit/histo_bins/tb_histo_bins.sv

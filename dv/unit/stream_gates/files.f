@@ -1,4 +1,4 @@
 -f rtl/common/common.f
 -f rtl/stream/stream.f
-dv/unit/stream_gates/tb_dma_stub.sv
+dv/common/tb_dma_stub.sv
 dv/unit/stream_gates/tb_stream_gates.sv

@@ -4,8 +4,10 @@
 
 // Follows the client protocol of the DMA unit note: ready is low in the
 // cycle after an open, a region is cut at the window end, and done is a
-// one-cycle pulse some cycles after the close. Accepted beats are reported
-// to the bench, which keeps the memory.
+// one-cycle pulse i_done_delay + 2 cycles after the close or discard is
+// offered. Accepted beats are reported to the bench, which keeps the memory.
+// The violation count survives a reset, so a bench that resets the unit in
+// mid-traffic still sees what went wrong before.
 module tb_dma_stub
   import wgx_pkg::*;
 (
@@ -37,10 +39,13 @@ module tb_dma_stub
   logic [31:0] bytes_r;
   logic        error_r;
   logic        ready;
+  logic        ending;
   int          left;
   int          length_beats;
+  int          violations = 0;
 
-  assign ready = i_rst_n && active_r && !calc_r && !closing_r && accepted_r < limit_r && !i_stall;
+  assign ready  = i_rst_n && active_r && !calc_r && !closing_r && accepted_r < limit_r && !i_stall;
+  assign ending = i_req.close || i_req.discard;
 
   always_comb begin
     o_rsp       = '0;
@@ -54,32 +59,50 @@ module tb_dma_stub
   assign o_write      = i_req.valid && ready;
   assign o_write_beat = base_r + accepted_r;
   assign o_write_data = i_req.data;
+  assign o_violations = violations;
 
+  // -------------------------------------------------------------------------
+  // Protocol checks
+  // -------------------------------------------------------------------------
+  task automatic violation(string what);
+    violations++;
+    $display("MISMATCH: DMA %s", what);
+  endtask
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (i_req.open && active_r) violation("region opened while active");
+      if (i_req.valid && (!active_r || closing_r)) violation("beat offered with no region open");
+      if (ending && !i_req.open && (!active_r || closing_r)) begin
+        violation("region closed with none open");
+      end
+      if (i_req.close && i_req.discard) violation("close and discard together");
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Region state
+  // -------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r     <= 1'b0;
-      calc_r       <= 1'b0;
-      closing_r    <= 1'b0;
-      base_r       <= '0;
-      limit_r      <= '0;
-      accepted_r   <= '0;
-      delay_r      <= '0;
-      done_r       <= 1'b0;
-      bytes_r      <= '0;
-      error_r      <= 1'b0;
-      o_violations <= 0;
+      active_r   <= 1'b0;
+      calc_r     <= 1'b0;
+      closing_r  <= 1'b0;
+      base_r     <= '0;
+      limit_r    <= '0;
+      accepted_r <= '0;
+      delay_r    <= '0;
+      done_r     <= 1'b0;
+      bytes_r    <= '0;
+      error_r    <= 1'b0;
     end else begin
       done_r <= 1'b0;
       if (i_req.open) begin
-        if (active_r) begin
-          o_violations <= o_violations + 1;
-          $display("MISMATCH: DMA region opened while active");
-        end
         left         = int'(i_window_size[31:8]) - int'(i_req.offset[31:8]);
         length_beats = int'(i_req.length[31:4]);
         active_r <= 1'b1;
         calc_r <= 1'b1;
-        closing_r <= i_req.close;
+        closing_r <= ending;
         base_r <= {4'h0, i_req.offset[31:8], 4'h0};
         limit_r      <= (left <= 0) ? 0 :
                         (length_beats != 0 && length_beats < left * 16) ? length_beats : left * 16;
@@ -94,11 +117,7 @@ module tb_dma_stub
       if (o_write) begin
         accepted_r <= accepted_r + 1;
       end
-      if (i_req.valid && !active_r) begin
-        o_violations <= o_violations + 1;
-        $display("MISMATCH: DMA beat offered with no region open");
-      end
-      if (i_req.close && active_r) begin
+      if (ending && active_r) begin
         closing_r <= 1'b1;
       end
       if (active_r && closing_r && !calc_r) begin
