@@ -36,10 +36,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/wgx_detector.sv" -match "*i_ctx
 lint_off -rule UNUSEDSIGNAL -file "*rtl/checker/wgx_*.sv" -match "*'i_ctx'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/checker/wgx_checker.sv" -match "*_ctx'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/checker/wgx_checker.sv" -match "*'k3_r'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/stats/wgx_stats.sv" -match "*'i_ctx'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/stats/wgx_stats.sv" -match "*'i_err'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/stats/wgx_stats.sv" -match "*'blk'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/stats/wgx_stats.sv" -match "*'p?_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stats/wgx_stats*.sv" -match "*'i_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stats/wgx_stats*.sv" -match "*'i_err'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stats/wgx_stats*.sv" -match "*'blk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stats/wgx_stats*.sv" -match "*'p?_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stats/wgx_stats_event.sv" -match "*'i_stage'*"
 
 // Equalizer: stream records and the gate context arrive whole, and only some
 // of their fields are used
