@@ -28,11 +28,13 @@ wgx_avg_xbar       Lanes of an entry onto the banks, split of a wrapping
                    entry
 wgx_avg_pattern    PRBS7, PRBS9 and PRBS11 generator and user pattern reader
 wgx_avg_corr       65 lag sums, running sum, saturation and peak search
-wgx_avg_calc       Parabola peak, half-peak crossings by bisection, PW50
+wgx_avg_calc       Parabola peak, calculation sequence, shared adder and
+                   multiplier
+wgx_avg_pw50       Half-peak crossings by bisection, PW50
 wgx_avg_mul        Sequential carry-save multiplier
 wgx_avg_wadd       Wide adder that adds one 16- or 21-bit chunk a cycle
 wgx_avg_out        Readout into 16-byte beats for the DMA client
-wgx_avg_pkg        Widths and the entry and bank records
+wgx_avg_pkg        Widths, calculation steps, entry and bank records
 ================== ==========================================================
 
 Ports

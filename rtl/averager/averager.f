@@ -5,6 +5,7 @@ rtl/averager/wgx_avg_pattern.sv
 rtl/averager/wgx_avg_corr.sv
 rtl/averager/wgx_avg_wadd.sv
 rtl/averager/wgx_avg_mul.sv
+rtl/averager/wgx_avg_pw50.sv
 rtl/averager/wgx_avg_calc.sv
 rtl/averager/wgx_avg_out.sv
 rtl/averager/wgx_averager.sv

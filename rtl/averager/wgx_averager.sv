@@ -23,6 +23,7 @@ module wgx_averager
   localparam int LIMIT_W = 8;
   localparam int FLAG_NO_PEAK = 3;
   localparam int GATES_W = 32;
+  localparam int COUNTS = 2 ** COUNT_W;
   localparam logic [PERIOD_W-1:0] PERIOD_PRBS7 = PERIOD_W'(127);
   localparam logic [PERIOD_W-1:0] PERIOD_PRBS9 = PERIOD_W'(511);
   localparam logic [PERIOD_W-1:0] PERIOD_PRBS11 = PERIOD_W'(2047);
@@ -195,16 +196,20 @@ module wgx_averager
   assign extra = avail - add_count;
 
   // Next room and position for every count of lanes added, formed from
-  // registers alone and selected late
-  logic [LANES:0][PERIOD_W-1:0] room_less;
-  logic [LANES:0][PERIOD_W-1:0] room_wrap;
-  logic [LANES:0][   POS_W-1:0] due_plus;
+  // registers alone and selected late. The tables cover every value of a
+  // count, and the entries past LANES repeat the last one, so that no read
+  // passes the end.
+  logic [COUNTS-1:0][PERIOD_W-1:0] room_less;
+  logic [COUNTS-1:0][PERIOD_W-1:0] room_wrap;
+  logic [COUNTS-1:0][   POS_W-1:0] due_plus;
 
   always_comb begin
-    for (int k = 0; k <= LANES; k++) begin
-      room_less[k] = room_r - PERIOD_W'(k);
-      room_wrap[k] = period_r + room_r - PERIOD_W'(k);
-      due_plus[k]  = due_r + POS_W'(k);
+    logic [COUNT_W-1:0] added;
+    for (int k = 0; k < COUNTS; k++) begin
+      added        = (k > LANES) ? COUNT_W'(LANES) : COUNT_W'(k);
+      room_less[k] = room_r - PERIOD_W'(added);
+      room_wrap[k] = period_r + room_r - PERIOD_W'(added);
+      due_plus[k]  = due_r + POS_W'(added);
     end
   end
 
@@ -684,6 +689,7 @@ module wgx_averager
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.arm |-> state_r == S_IDLE);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !banks_clearing);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> avail >= add_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> avail <= COUNT_W'(LANES));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == S_ACCUM && started_r |-> room_r != '0 && room_r <= period_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -39,6 +39,55 @@ package wgx_avg_pkg;
   localparam int MCAND_W = 60;
   localparam int MPLIER_W = 24;
 
+  // Calculation steps, shared by the peak and PW50 sequencers
+  typedef enum logic [5:0] {
+    K_IDLE,
+    K_CHECK,
+    K_READ_BELOW,
+    K_READ_ABOVE,
+    K_NUM,
+    K_PAIR,
+    K_DEN,
+    K_DIVIDE,
+    K_PEAK_MUL,
+    K_PEAK_ADD,
+    K_PEAK_ROUND,
+    K_THRESHOLD,
+    K_TRIPLE,
+    K_POSITION,
+    K_ROUND,
+    K_TIME,
+    // wgx_avg_pw50 owns the steps from K_SCAN_LEFT to K_WIDTH by their range
+    K_SCAN_LEFT,
+    K_TEST_LEFT,
+    K_SCAN_RIGHT,
+    K_TEST_RIGHT,
+    K_CROSS_SELECT,
+    K_POINTS,
+    K_D0,
+    K_D1,
+    K_D2,
+    K_Y0_FOUR,
+    K_Y0_SIX,
+    K_E,
+    K_F,
+    K_D1_FOUR,
+    K_D1_SIX,
+    K_B2,
+    K_B3,
+    K_B1_HALF,
+    K_B1,
+    K_MUL3,
+    K_ADD2,
+    K_MUL2,
+    K_ADD1,
+    K_MUL1,
+    K_ADD0,
+    K_COMPARE,
+    K_WIDTH,
+    K_DONE
+  } calc_state_e;
+
   // Samples of one block for one pass, placed from position start on. The
   // first n_before lanes from lane first run up to the period end, and the
   // n_after lanes behind them start again at position 0.
