@@ -8,6 +8,29 @@ This document records the choices the Wigtonix-DSA Instance Interface leaves
 to the sync mark detector (wgx_sync), the pattern checker (wgx_checker) and
 the statistics unit (wgx_stats). Everything else follows that document.
 
+Modules
+=======
+
+The RTL of the checker and the statistics unit is split into the modules
+below.
+
+================ ==========================================================
+Module           Content
+================ ==========================================================
+wgx_checker      Checker stages, PRBS slip size, lock failure, output block
+wgx_chk_prbs     PRBS predictions and lock candidates
+wgx_chk_user     User pattern memory and reference bit fetch
+wgx_chk_lock     Lock, loss of lock, PRBS reference, block outcome
+wgx_chk_align    User pattern alignments, relock choice among them
+wgx_chk_refbuf   User pattern reference buffer
+wgx_chk_pkg      Run record and lane functions of the lock stage
+wgx_stats        Event sums, counters, measure end and gate summary
+wgx_stats_gate   Gate context, alignment, lane masks, exact stop
+wgx_stats_event  Counts, squares, error event chains
+wgx_stats_cnt    Saturating counter with split carry
+wgx_stats_pkg    Widths and stage records
+================ ==========================================================
+
 Pipeline
 ========
 

@@ -4,6 +4,7 @@
 
 module wgx_chk_lock
   import wgx_pkg::*;
+  import wgx_chk_pkg::*;
 #(
     parameter int HIST_W  = 39,
     parameter int CHUNK_W = 16,
@@ -77,104 +78,6 @@ module wgx_chk_lock
     MODE_RELOCK = 2'd2
   } mode_e;
 
-  // A run counter as the bits it still needs, with the lane that reaches
-  // them in the next block decoded ahead. lane is zero when need is above
-  // one block.
-  typedef struct packed {
-    logic [15:0]      need;
-    logic [LANES-1:0] lane;
-  } run_t;
-
-  // alignment tried at priority rank k: 0, -1, +1, -2, +2 and so on
-  function automatic int rank_slip(int k);
-    return (k % 2 == 1) ? -((k + 1) / 2) : (k / 2);
-  endfunction
-
-  function automatic run_t make_run(logic [15:0] need);
-    run_t run;
-    run.need = need;
-    for (int j = 0; j < LANES; j++) begin
-      run.lane[j] = need == 16'(j + 1);
-    end
-    return run;
-  endfunction
-
-  function automatic logic [LANES-1:0] first_lane(logic [LANES-1:0] lanes);
-    logic [LANES-1:0] first;
-    for (int j = 0; j < LANES; j++) begin
-      first[j] = lanes[j] && ((lanes & LANES'((1 << j) - 1)) == '0);
-    end
-    return first;
-  endfunction
-
-  // lanes strictly after the marked one
-  function automatic logic [LANES-1:0] after_lane(logic [LANES-1:0] marked);
-    logic [LANES-1:0] after;
-    for (int j = 0; j < LANES; j++) begin
-      after[j] = (marked & LANES'((1 << j) - 1)) != '0;
-    end
-    return after;
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] lane_index(logic [LANES-1:0] marked);
-    logic [COUNT_W-1:0] index;
-    index = '0;
-    for (int j = 0; j < LANES; j++) begin
-      index = index | (marked[j] ? COUNT_W'(j) : '0);
-    end
-    return index;
-  endfunction
-
-  function automatic logic [LANES-1:0] lane_mark(logic [COUNT_W-1:0] index);
-    logic [LANES-1:0] marked;
-    for (int j = 0; j < LANES; j++) begin
-      marked[j] = index == COUNT_W'(j);
-    end
-    return marked;
-  endfunction
-
-  function automatic run_t pick_run(run_t [LANES:0] table_in, logic [COUNT_W-1:0] index);
-    run_t picked;
-    picked = '0;
-    for (int k = 0; k <= LANES; k++) begin
-      picked = picked | ((index == COUNT_W'(k)) ? table_in[k] : '0);
-    end
-    return picked;
-  endfunction
-
-  function automatic logic [15:0] pick_value(logic [LANES:0][15:0] table_in,
-                                             logic [COUNT_W-1:0] index);
-    logic [15:0] picked;
-    picked = '0;
-    for (int k = 0; k <= LANES; k++) begin
-      picked = picked | ((index == COUNT_W'(k)) ? table_in[k] : '0);
-    end
-    return picked;
-  endfunction
-
-  // ones of a block as a tree of adders, so counts up to each lane run side
-  // by side instead of in a chain
-  function automatic logic [COUNT_W-1:0] count_ones(logic [LANES-1:0] lanes);
-    logic [LANES/2-1:0][1:0] pair;
-    logic [LANES/4-1:0][2:0] quad;
-    for (int i = 0; i < LANES / 2; i++) begin
-      pair[i] = {1'b0, lanes[2*i]} + {1'b0, lanes[2*i+1]};
-    end
-    for (int i = 0; i < LANES / 4; i++) begin
-      quad[i] = {1'b0, pair[2*i]} + {1'b0, pair[2*i+1]};
-    end
-    return {1'b0, quad[0]} + {1'b0, quad[1]};
-  endfunction
-
-  function automatic logic [LANES-1:0] upto_lane(int j);
-    return LANES'((2 << j) - 1);
-  endfunction
-
-  // error counts are at most one block, so a limit is cut to four bits
-  function automatic logic [COUNT_W-1:0] limit4(logic [15:0] value);
-    return (value[15:COUNT_W] != '0) ? '1 : value[COUNT_W-1:0];
-  endfunction
-
   // -------------------------------------------------------------------------
   // State
   // -------------------------------------------------------------------------
@@ -185,11 +88,6 @@ module wgx_chk_lock
   logic  [        15:0]              win_left_r;
   logic  [        15:0]              budget_r;
   logic  [  HIST_W-1:0]              ref_r;
-  run_t  [  ALIGNS-1:0]              align_r;
-  logic                              restarted_r;
-  logic  [  ALIGNS-1:0][COUNT_W-1:0] align_run_r;
-  logic  [  ALIGNS-1:0][  LANES-1:0] align_lane_r;
-  run_t  [  ALIGNS-1:0]              align_in;
   logic  [   BUF_W-1:0]              ref_buf;
   logic  [  FILL_W-1:0]              ref_fill;
 
@@ -272,17 +170,6 @@ module wgx_chk_lock
     end
   end
 
-  // A restart stores the runs of the alignments, at most seven bits each,
-  // and the lanes at which they reach verify_len, beside the state. The next
-  // block chooses between the two by a register, and looks the needs up from
-  // the runs, where only the wide subtraction uses them.
-  always_comb begin
-    for (int s = 0; s < ALIGNS; s++) begin
-      align_in[s].lane = restarted_r ? align_lane_r[s] : align_r[s].lane;
-      align_in[s].need = restarted_r ? pick_run(verify_less, align_run_r[s]).need : align_r[s].need;
-    end
-  end
-
   assign lane_data = i_lanes;
 
   // -------------------------------------------------------------------------
@@ -317,62 +204,33 @@ module wgx_chk_lock
   // -------------------------------------------------------------------------
   // User alignments
   // -------------------------------------------------------------------------
-  // Alignment s compares data lane j with the running reference s bits
-  // earlier. Buffer bit ORIGIN is the reference of the next data bit.
-  logic [ALIGNS-1:0][  LANES-1:0] mismatch;
-  logic [ALIGNS-1:0][  LANES-1:0] miss_before;
-  logic [ALIGNS-1:0][COUNT_W-1:0] trail_match;
-  logic [ALIGNS-1:0][  LANES-1:0] align_loss;
-  logic [ALIGNS-1:0][       15:0] align_budget;
-
-  always_comb begin
-    logic [LANES-1:0] past_limit;
-    logic [LANES-1:0] miss_later;
-    for (int s = -MAX_SLIP; s <= MAX_SLIP; s++) begin
-      for (int j = 0; j < LANES; j++) begin
-        mismatch[s+MAX_SLIP][j] = lane_data[j] && (i_data[j] != ref_buf[ORIGIN+j-s]);
-      end
-      // a mismatch at or before each lane, and at or after it
-      for (int j = 0; j < LANES; j++) begin
-        miss_before[s+MAX_SLIP][j] = (mismatch[s+MAX_SLIP] & upto_lane(j)) != '0;
-        miss_later[j]              = (mismatch[s+MAX_SLIP] & ~LANES'((1 << j) - 1)) != '0;
-      end
-      trail_match[s+MAX_SLIP] = count_ones(lane_data & ~miss_later);
-      for (int j = 0; j < LANES; j++) begin
-        // Half of the alignments compare with a second copy of the limit,
-        // held as one more error, to share out its load. Synthesis would
-        // join two equal registers.
-        if (s < 0) begin
-          past_limit[j] = mismatch[s+MAX_SLIP][j] &&
-              (count_ones(mismatch[s+MAX_SLIP] & upto_lane(j)) > threshold4);
-        end else begin
-          past_limit[j] = mismatch[s+MAX_SLIP][j] &&
-              (count_ones(mismatch[s+MAX_SLIP] & upto_lane(j)) >= reach4);
-        end
-      end
-      align_loss[s+MAX_SLIP]   = first_lane(past_limit);
-      align_budget[s+MAX_SLIP] = pick_value(budget_less, count_ones(mismatch[s+MAX_SLIP]));
-    end
-  end
+  // comparisons and relock choice of u_align
+  logic [ ALIGNS-1:0][LANES-1:0] mismatch;
+  logic [  LANES-1:0]            zero_miss_before;
+  logic [ ALIGNS-1:0][LANES-1:0] align_loss;
+  logic [ ALIGNS-1:0][     15:0] align_budget;
+  logic [  LANES-1:0]            relock_lane;
+  logic [ ALIGNS-1:0]            relock_win;
+  logic                          relock_lock;
 
   // -------------------------------------------------------------------------
   // Locked: loss-of-lock windows
   // -------------------------------------------------------------------------
   // Lanes before win_lanes close the current window against budget_r, and
   // the later lanes open the next one against slip_threshold.
-  logic [  LANES-1:0] err_locked;
-  logic               win_small;
-  logic [COUNT_W-1:0] win_lanes;
-  logic [COUNT_W-1:0] budget4;
-  logic [  LANES-1:0] in_next;
-  logic [  LANES-1:0] over;
-  logic [  LANES-1:0] lk_lane;
-  logic               lk_loss;
-  logic               crossing;
-  logic [COUNT_W-1:0] err_total;
-  logic [COUNT_W-1:0] err_next;
-  logic [       15:0] lk_win_nxt;
-  logic [       15:0] lk_budget_nxt;
+  logic [  LANES-1:0]            err_locked;
+  logic                          win_small;
+  logic [COUNT_W-1:0]            win_lanes;
+  logic [COUNT_W-1:0]            budget4;
+  logic [  LANES-1:0]            in_next;
+  logic [  LANES-1:0]            over;
+  logic [  LANES-1:0]            lk_lane;
+  logic                          lk_loss;
+  logic                          crossing;
+  logic [COUNT_W-1:0]            err_total;
+  logic [COUNT_W-1:0]            err_next;
+  logic [       15:0]            lk_win_nxt;
+  logic [       15:0]            lk_budget_nxt;
 
   assign err_locked = i_user ? mismatch[MAX_SLIP] : ((received ^ ref_prbs) & lane_data);
   assign win_small  = win_left_r <= 16'(LANES);
@@ -435,42 +293,9 @@ module wgx_chk_lock
   logic             verify_lock;
   logic             verify_fail;
 
-  assign verify_lane = need_in.lane & lane_data & ~miss_before[MAX_SLIP];
+  assign verify_lane = need_in.lane & lane_data & ~zero_miss_before;
   assign verify_lock = verify_lane != '0;
   assign verify_fail = !verify_lock && (mismatch[MAX_SLIP] != '0);
-
-  // user pattern relock over the alignments
-  logic [ALIGNS-1:0][LANES-1:0] align_ready;
-  logic [ LANES-1:0]            lane_any;
-  logic [ LANES-1:0]            relock_lane;
-  logic [ALIGNS-1:0]            relock_cand;
-  logic [ALIGNS-1:0]            relock_win;
-  logic                         relock_lock;
-
-  always_comb begin
-    logic [ALIGNS-1:0] ranked;
-    logic [ALIGNS-1:0] ranked_win;
-    lane_any = '0;
-    for (int s = 0; s < ALIGNS; s++) begin
-      align_ready[s] = align_in[s].lane & lane_data & ~miss_before[s];
-      lane_any       = lane_any | align_ready[s];
-    end
-    relock_lane = first_lane(lane_any);
-    for (int s = 0; s < ALIGNS; s++) begin
-      relock_cand[s] = (align_ready[s] & relock_lane) != '0;
-    end
-    for (int k = 0; k < ALIGNS; k++) begin
-      ranked[k] = relock_cand[rank_slip(k)+MAX_SLIP];
-    end
-    for (int k = 0; k < ALIGNS; k++) begin
-      ranked_win[k] = ranked[k] && ((ranked & ALIGNS'((1 << k) - 1)) == '0);
-    end
-    for (int k = 0; k < ALIGNS; k++) begin
-      relock_win[rank_slip(k)+MAX_SLIP] = ranked_win[k];
-    end
-  end
-
-  assign relock_lock = lane_any != '0;
 
   // -------------------------------------------------------------------------
   // Block outcome
@@ -565,18 +390,14 @@ module wgx_chk_lock
   // -------------------------------------------------------------------------
   // Every candidate value is formed from registers and data before the late
   // lock and restart lanes pick one of them.
-  logic  [COUNT_W-1:0]              need_restart;
-  logic  [  LANES-1:0]              need_restart_lane;
-  run_t                             need_search;
-  logic  [ ALIGNS-1:0][COUNT_W-1:0] align_restart;
-  logic  [ ALIGNS-1:0][  LANES-1:0] align_restart_lane;
-  run_t  [ ALIGNS-1:0]              align_search;
-  mode_e                            mode_nxt;
-  run_t                             need_nxt;
-  logic  [       15:0]              win_left_nxt;
-  logic  [       15:0]              budget_nxt;
-  run_t  [ ALIGNS-1:0]              align_nxt;
-  logic  [ HIST_W-1:0]              ref_nxt;
+  logic  [COUNT_W-1:0] need_restart;
+  logic  [  LANES-1:0] need_restart_lane;
+  run_t                need_search;
+  mode_e               mode_nxt;
+  run_t                need_nxt;
+  logic  [       15:0] win_left_nxt;
+  logic  [       15:0] budget_nxt;
+  logic  [ HIST_W-1:0] ref_nxt;
 
   always_comb begin
     need_restart = '0;
@@ -592,27 +413,6 @@ module wgx_chk_lock
       need_search = make_run(need_in.need - 16'(i_inc_count[LANES-1]));
     end else begin
       need_search = make_run(need_in.need - 16'(i_count));
-    end
-  end
-
-  always_comb begin
-    logic [COUNT_W-1:0] run;
-    logic [COUNT_W-1:0] kept;
-    for (int s = 0; s < ALIGNS; s++) begin
-      run = '0;
-      for (int b = 0; b < LANES; b++) begin
-        kept = (trail_match[s] < tail_after[b]) ? trail_match[s] : tail_after[b];
-        run  = run | (restart_lane[b] ? kept : '0);
-      end
-      align_restart[s] = run;
-      for (int j = 0; j < LANES; j++) begin
-        align_restart_lane[s][j] = run_lane_ok[j] && (run == run_lane[j]);
-      end
-      if (mismatch[s] != '0) begin
-        align_search[s] = pick_run(verify_less, trail_match[s]);
-      end else begin
-        align_search[s] = make_run(align_in[s].need - 16'(i_count));
-      end
     end
   end
 
@@ -641,16 +441,6 @@ module wgx_chk_lock
       need_nxt = need_search;
     end
 
-    // A relock without a lock moves the alignments on. After a restart the
-    // next block takes the stored runs and lanes instead, so the late
-    // restart selects none of these bits.
-    for (int s = 0; s < ALIGNS; s++) begin
-      align_nxt[s] = align_in[s];
-      if (relock_case && !relock_lock) begin
-        align_nxt[s] = align_search[s];
-      end
-    end
-
     // the reference runs on, or restarts from the received bits at a lock
     cand = '0;
     for (int a = 0; a < LANES; a++) begin
@@ -663,6 +453,39 @@ module wgx_chk_lock
     end
     ref_nxt = HIST_W'(seq >> i_count);
   end
+
+  // -------------------------------------------------------------------------
+  // User alignments and relock
+  // -------------------------------------------------------------------------
+  wgx_chk_align #(
+      .BUF_W   (BUF_W),
+      .MAX_SLIP(MAX_SLIP)
+  ) u_align (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_valid           (i_valid),
+      .i_count           (i_count),
+      .i_lanes           (lane_data),
+      .i_data            (i_data),
+      .i_buf             (ref_buf),
+      .i_threshold4      (threshold4),
+      .i_reach4          (reach4),
+      .i_verify_less     (verify_less),
+      .i_budget_less     (budget_less),
+      .i_run_lane_ok     (run_lane_ok),
+      .i_run_lane        (run_lane),
+      .i_tail_after      (tail_after),
+      .i_relock_case     (relock_case),
+      .i_restart         (restart),
+      .i_restart_lane    (restart_lane),
+      .o_mismatch        (mismatch),
+      .o_zero_miss_before(zero_miss_before),
+      .o_align_loss      (align_loss),
+      .o_align_budget    (align_budget),
+      .o_relock_lane     (relock_lane),
+      .o_relock_win      (relock_win),
+      .o_relock_lock     (relock_lock)
+  );
 
   // -------------------------------------------------------------------------
   // Reference buffer
@@ -706,10 +529,6 @@ module wgx_chk_lock
       win_left_r       <= '0;
       budget_r         <= '0;
       ref_r            <= '0;
-      align_r          <= '0;
-      restarted_r      <= 1'b0;
-      align_run_r      <= '0;
-      align_lane_r     <= '0;
     end else begin
       // the mode is that of the next block, which starts a search when it
       // opens a gate
@@ -725,10 +544,6 @@ module wgx_chk_lock
         win_left_r       <= win_left_nxt;
         budget_r         <= budget_nxt;
         ref_r            <= ref_nxt;
-        align_r          <= align_nxt;
-        restarted_r      <= restart;
-        align_run_r      <= align_restart;
-        align_lane_r     <= align_restart_lane;
       end
     end
   end
@@ -804,9 +619,6 @@ module wgx_chk_lock
     !(i_valid && i_user && (i_count != '0)) || (ref_fill >= FILL_W'(2 * ORIGIN)));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (lock_lane & (lock_lane - 1'b1)) == '0);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (relock_win & (relock_win - 1'b1)) == '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_valid && !i_first) || (mode_r != MODE_LOCKED) || !lock_now);
