@@ -4,8 +4,10 @@
 # ---------------------------------------------------------------------------
 #
 # Writes rtl/timing/wgx_timing_coef_pkg.sv. Run from the repository root:
-#   python3 scripts/gen_timing_tables.py [--check]
-# With --check the file is compared with the committed one instead.
+#   python3 scripts/gen_timing_tables.py [--check | --study]
+# With --check the file is compared with the committed one instead. With
+# --study the error of other sub-filter structures and the share of each
+# readback band are printed, and nothing is written.
 
 import argparse
 import shutil
@@ -33,6 +35,11 @@ COEF_FRAC = 10
 HARMONICS = 4
 FREQ_POINTS = 600
 MU_POINTS = 64
+
+# Structures of the study as (taps, polynomial order + 1, mu segments), and
+# the readback bands, in cycles per sample, that its error is split into
+STUDY_SHAPES = ((12, 4, 1), (12, 4, 2), (12, 7, 1), (16, 4, 1), (24, 4, 1), (48, 4, 1))
+STUDY_BANDS = ((0.0, 0.3), (0.3, 0.4), (0.4, 0.45), (0.45, 0.5))
 
 RECIP_ENTRIES = 256
 RECIP_W = 17
@@ -69,40 +76,48 @@ def equalizer_power(nu, period):
     return epr4_power(folded) / np.maximum(sampled, 1e-12)
 
 
-def error_terms(period):
-    """Rows, wanted values and weights of the EPR4-weighted error at one rate.
+def error_terms(period, taps=TAPS, first_tap=FIRST_TAP, order=ORDER, segments=1):
+    """Rows, wanted values, weights and tone frequencies of the EPR4-weighted error.
 
     The T-instants sweep mu, so the error of a tone at f is a periodic
     function of mu. Its harmonic n lands at T-frequency (f + n) * T, where
     the equalizer weights it, so every harmonic is a row of its own. The
-    weights are normalized to the equalized signal power.
+    weights are normalized to the equalized signal power. With segments
+    above one, each equal part of the mu range has its own polynomial in
+    the local fraction.
     """
     freq = (np.arange(FREQ_POINTS) + 0.5) / (2 * FREQ_POINTS)
     mus = (np.arange(MU_POINTS) + 0.5) / MU_POINTS
-    taps = np.arange(TAPS) + FIRST_TAP
-    phasor = np.exp(2j * np.pi * np.outer(freq, taps))
+    phasor = np.exp(2j * np.pi * np.outer(freq, np.arange(taps) + first_tap))
     power = readback_power(freq, period)
     signal = np.sum(power * equalizer_power(freq * period, period))
     rows, wanted, weights = [], [], []
     for n in range(-HARMONICS, HARMONICS + 1):
         tone = np.exp(-2j * np.pi * np.outer(freq + n, mus))
-        moments = np.stack([(mus ** j * tone).mean(axis=1) for j in range(ORDER)], axis=1)
-        rows.append((moments[:, :, None] * phasor[:, None, :]).reshape(FREQ_POINTS, ORDER * TAPS))
+        moments = []
+        for segment in range(segments):
+            inside = np.floor(mus * segments) == segment
+            local = mus * segments - segment
+            moments += [(inside * local ** j * tone).mean(axis=1) for j in range(order)]
+        moments = np.stack(moments, axis=1)
+        rows.append((moments[:, :, None] * phasor[:, None, :]).reshape(FREQ_POINTS, -1))
         wanted.append(np.full(FREQ_POINTS, 1.0 if n == 0 else 0.0))
         weights.append(power * equalizer_power((freq + n) * period, period) / signal)
-    return np.vstack(rows), np.concatenate(wanted), np.concatenate(weights)
+    tones = np.tile(freq, 2 * HARMONICS + 1)
+    return np.vstack(rows), np.concatenate(wanted), np.concatenate(weights), tones
 
 
-def design_farrow():
+def fit_farrow(rates, taps=TAPS, first_tap=FIRST_TAP, order=ORDER, segments=1):
     """Weighted least-squares fit of x(b + mu) = sum_j mu^j sum_m h[j][m] x[b + m].
 
     The fit is held exact at DC: the taps of h[0] sum to one and those of
-    h[1] to h[3] to zero, so a constant input comes out unchanged at every mu.
+    the higher orders to zero, so a constant input comes out unchanged at
+    every mu.
     """
     gram = 0.0
     right = 0.0
-    for rate, share in DESIGN_RATES:
-        a, b, w = error_terms(SAMPLE_RATE_GSPS / rate)
+    for rate, share in rates:
+        a, b, w, _ = error_terms(SAMPLE_RATE_GSPS / rate, taps, first_tap, order, segments)
         root = np.sqrt(share * w)
         a = a * root[:, None]
         b = b * root
@@ -111,19 +126,59 @@ def design_farrow():
         gram = gram + a.T @ a
         right = right + a.T @ b
     ridge = 1e-12 * np.trace(gram) / gram.shape[0]
-    size = ORDER * TAPS
-    sums = np.kron(np.eye(ORDER), np.ones(TAPS))
-    wanted = np.eye(ORDER)[0]
+    size = segments * order * taps
+    blocks = segments * order
+    sums = np.kron(np.eye(blocks), np.ones(taps))
+    wanted = np.tile(np.eye(order)[0], segments)
     system = np.block([[gram + ridge * np.eye(size), sums.T],
-                       [sums, np.zeros((ORDER, ORDER))]])
-    h = np.linalg.solve(system, np.concatenate([right, wanted]))[:size]
-    return h.reshape(ORDER, TAPS)
+                       [sums, np.zeros((blocks, blocks))]])
+    return np.linalg.solve(system, np.concatenate([right, wanted]))[:size]
+
+
+def design_farrow():
+    """The sub-filters of the unit, fitted at the design rates."""
+    return fit_farrow(DESIGN_RATES).reshape(ORDER, TAPS)
+
+
+def band_errors(h, period, taps=TAPS, first_tap=FIRST_TAP, order=ORDER, segments=1):
+    """Error in dB over the equalized signal power, in total and per band."""
+    a, b, w, tones = error_terms(period, taps, first_tap, order, segments)
+    error = w * np.abs(a @ h.reshape(-1) - b) ** 2
+    shares = [error[(tones >= low) & (tones < high)].sum() for low, high in STUDY_BANDS]
+    return 10 * np.log10(error.sum()), [10 * np.log10(max(e, 1e-30)) for e in shares]
 
 
 def error_db(h, period):
     """EPR4-weighted interpolation error over the equalized signal power."""
-    a, b, w = error_terms(period)
-    return 10 * np.log10(np.sum(w * np.abs(a @ h.reshape(-1) - b) ** 2))
+    return band_errors(h, period)[0]
+
+
+def study(coef):
+    """Prints the error of other structures and the band shares of the unit's."""
+    rates = "".join(f"{rate:7.2f}" for rate in REPORT_RATES)
+    print("EPR4-weighted interpolation error in dB at each rate in Gb/s, fitted with")
+    print("every rate weighted alike (the unit's row: its quantized taps)")
+    print()
+    print(f"{'Taps':>4} {'Order':>5} {'Parts':>5}  {rates}")
+    print(f"{TAPS:4d} {ORDER - 1:5d} {1:5d}  "
+          + "".join(f"{error_db(coef, SAMPLE_RATE_GSPS / rate):7.1f}" for rate in REPORT_RATES)
+          + "  unit")
+    same = tuple((rate, 1.0) for rate in REPORT_RATES)
+    for taps, order, segments in STUDY_SHAPES:
+        first_tap = 1 - taps // 2
+        h = fit_farrow(same, taps, first_tap, order, segments)
+        errors = [band_errors(h, SAMPLE_RATE_GSPS / rate, taps, first_tap, order, segments)[0]
+                  for rate in REPORT_RATES]
+        print(f"{taps:4d} {order - 1:5d} {segments:5d}  " + "".join(f"{e:7.1f}" for e in errors),
+              flush=True)
+    print()
+    print("Error of the unit's taps in dB, split by the readback band, in cycles per")
+    print("sample, of the tone it comes from")
+    print()
+    print(f"{'Rate':>6} {'Total':>7}" + "".join(f"  {low:4.2f}-{high:4.2f}" for low, high in STUDY_BANDS))
+    for rate in REPORT_RATES:
+        total, shares = band_errors(coef, SAMPLE_RATE_GSPS / rate)
+        print(f"{rate:6.2f} {total:7.1f}" + "".join(f"{e:11.1f}" for e in shares))
 
 
 def quantize(h):
@@ -367,11 +422,17 @@ def house_format(text):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--check", action="store_true")
+    mode = parser.add_mutually_exclusive_group()
+    mode.add_argument("--check", action="store_true")
+    mode.add_argument("--study", action="store_true")
     args = parser.parse_args()
 
     coef = quantize(design_farrow())
     quantized = coef / (1 << COEF_FRAC)
+    if args.study:
+        study(quantized)
+        return 0
+
     for rate in REPORT_RATES:
         print(f"{rate:6.4f} Gb/s EPR4-weighted interpolation error "
               f"{error_db(quantized, SAMPLE_RATE_GSPS / rate):6.1f} dB")

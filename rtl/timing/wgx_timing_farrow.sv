@@ -18,57 +18,138 @@ module wgx_timing_farrow
   // i_x[b] to i_x[b + FARROW_TAPS - 1]. o_v is four cycles after i_x. The
   // cubic sub-filter saturates at CUBIC_W bits, which its taps never reach
   // from a 10-bit sample, so the first Horner step multiplies a narrow word.
+  //
+  // Each tap h is split as h_high * 2^SPLIT + h_low, h_low in
+  // [-2^(SPLIT-1), 2^(SPLIT-1)), and the two products are registered apart.
+  // A whole tap product ended in a ripple adder of about 20 bits and missed
+  // 480 MHz in the synthesis of the chip. The low and high products are
+  // summed in separate groups, so the group stage keeps its depth.
 
+  localparam int ORDER_W = $clog2(FARROW_ORDER);
+  localparam int SPLIT = 6;
+  localparam int LOW_W = FE_W + SPLIT;
+  localparam int HIGH_W = FE_W + COEF_W - SPLIT;
   localparam int GROUP_TAPS = 4;
   localparam int GROUPS = (FARROW_TAPS + GROUP_TAPS - 1) / GROUP_TAPS;
-  localparam int PROD_W = FE_W + COEF_W;
-  localparam int GROUP_W = PROD_W + $clog2(GROUP_TAPS) + 1;
-  localparam int SUM_W = GROUP_W + $clog2(GROUPS) + 1;
+  localparam int LOW_GROUP_W = LOW_W + $clog2(GROUP_TAPS) + 1;
+  localparam int HIGH_GROUP_W = HIGH_W + $clog2(GROUP_TAPS) + 1;
+
+  // Sum of tap magnitudes of one order, and the largest over the orders
+  function automatic int order_gain(input logic [ORDER_W-1:0] order);
+    int gain = 0;
+    for (int m = 0; m < FARROW_TAPS; m++) begin
+      gain += FARROW_COEF[order][m] < 0 ? -int'(FARROW_COEF[order][m]) : int'(FARROW_COEF[order][m]);
+    end
+    return gain;
+  endfunction
+
+  function automatic int largest_gain();
+    int largest = 0;
+    for (int j = 0; j < FARROW_ORDER; j++) begin
+      if (order_gain(ORDER_W'(j)) > largest) largest = order_gain(ORDER_W'(j));
+    end
+    return largest;
+  endfunction
+
+  // Tap split
+  function automatic int coef_high(input int coef);
+    return (coef + (1 << (SPLIT - 1))) >>> SPLIT;
+  endfunction
+
+  function automatic int coef_low(input int coef);
+    return coef - coef_high(coef) * (1 << SPLIT);
+  endfunction
+
+  // The total holds the largest sum that a FE_W-bit sample can reach, so
+  // only the saturation that this range needs is built.
+  localparam int SUM_W = FE_W + $clog2(largest_gain() + 1) + 1;
   localparam int V_FRAC = 2;
   localparam int DROP = COEF_FRAC - V_FRAC;
+  localparam int ROUNDED_W = SUM_W - DROP;
   localparam int V_MAX = (1 << (V_W - 1)) - 1;
   localparam int V_MIN = -(1 << (V_W - 1));
   localparam int CUBIC_MAX = (1 << (CUBIC_W - 1)) - 1;
   localparam int CUBIC_MIN = -(1 << (CUBIC_W - 1));
+  localparam int CUBIC_BOUND = ((order_gain(ORDER_W'(FARROW_ORDER - 1)) << (FE_W - 1)) >> DROP) + 1;
+  localparam bit CUBIC_CLIPS = CUBIC_BOUND > CUBIC_MAX;
+  localparam int ROWS = 2 * GROUPS;
+  localparam int LOW_SUM_W = SUM_W / 2;
 
-  logic        [LANES+FARROW_TAPS-2:0][FE_W-1:0] x_r      [FARROW_ORDER];
-  logic signed [           PROD_W-1:0]           product_r[FARROW_ORDER] [LANES] [FARROW_TAPS];
-  logic signed [          GROUP_W-1:0]           group_nxt[FARROW_ORDER] [LANES] [     GROUPS];
-  logic signed [          GROUP_W-1:0]           group_r  [FARROW_ORDER] [LANES] [     GROUPS];
-  logic signed [            SUM_W-1:0]           sum      [FARROW_ORDER] [LANES];
-  logic signed [            SUM_W-1:0]           rounded  [FARROW_ORDER] [LANES];
-  logic        [              V_W-1:0]           v_nxt    [FARROW_ORDER] [LANES];
+  typedef logic [SUM_W-1:0] word_t;
+  typedef word_t [1:0] pair_t;
+
+  // Full adders across a word
+  function automatic pair_t add_three(input word_t a, input word_t b, input word_t c);
+    pair_t pair;
+    pair[0] = a ^ b ^ c;
+    pair[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return pair;
+  endfunction
+
+  // Carry-save tree of ROWS = 6 rows in three full-adder levels
+  function automatic pair_t compress(input word_t [ROWS-1:0] rows);
+    pair_t level1_a;
+    pair_t level1_b;
+    pair_t level2;
+    level1_a = add_three(rows[0], rows[1], rows[2]);
+    level1_b = add_three(rows[3], rows[4], rows[5]);
+    level2   = add_three(level1_a[0], level1_a[1], level1_b[0]);
+    return add_three(level2[0], level2[1], level1_b[1]);
+  endfunction
+
+  // Carry-select adder of a carry-save pair
+  function automatic word_t add_pair(input pair_t pair);
+    logic [        LOW_SUM_W:0] low;
+    logic [SUM_W-LOW_SUM_W-1:0] high_carry;
+    logic [SUM_W-LOW_SUM_W-1:0] high_plain;
+    low        = {1'b0, pair[0][LOW_SUM_W-1:0]} + {1'b0, pair[1][LOW_SUM_W-1:0]};
+    high_plain = pair[0][SUM_W-1:LOW_SUM_W] + pair[1][SUM_W-1:LOW_SUM_W];
+    high_carry = pair[0][SUM_W-1:LOW_SUM_W] + pair[1][SUM_W-1:LOW_SUM_W] + 1'b1;
+    return {low[LOW_SUM_W] ? high_carry : high_plain, low[LOW_SUM_W-1:0]};
+  endfunction
+
+  logic        [LANES+FARROW_TAPS-2:0][FE_W-1:0] x_r;
+  logic signed [            LOW_W-1:0]           low_r         [FARROW_ORDER][LANES] [FARROW_TAPS];
+  logic signed [           HIGH_W-1:0]           high_r        [FARROW_ORDER][LANES] [FARROW_TAPS];
+  logic signed [      LOW_GROUP_W-1:0]           low_group_nxt [FARROW_ORDER][LANES] [     GROUPS];
+  logic signed [     HIGH_GROUP_W-1:0]           high_group_nxt[FARROW_ORDER][LANES] [     GROUPS];
+  logic signed [      LOW_GROUP_W-1:0]           low_group_r   [FARROW_ORDER][LANES] [     GROUPS];
+  logic signed [     HIGH_GROUP_W-1:0]           high_group_r  [FARROW_ORDER][LANES] [     GROUPS];
+  logic signed [            SUM_W-1:0]           sum           [FARROW_ORDER][LANES];
+  logic signed [        ROUNDED_W-1:0]           rounded       [FARROW_ORDER][LANES];
+  logic        [              V_W-1:0]           v_nxt         [FARROW_ORDER][LANES];
 
   // -------------------------------------------------------------------------
-  // Tap products
+  // Partial tap products
   // -------------------------------------------------------------------------
-  // Each order multiplies its own copy of the samples, which keeps the
-  // fan-out of a sample bit low.
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < FARROW_ORDER; j++) x_r[j] <= i_x;
+    x_r <= i_x;
   end
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < FARROW_ORDER; j++) begin
       for (int b = 0; b < LANES; b++) begin
         for (int m = 0; m < FARROW_TAPS; m++) begin
-          product_r[j][b][m] <= PROD_W'($signed(x_r[j][b+m])) * PROD_W'(FARROW_COEF[j][m]);
+          low_r[j][b][m]  <= LOW_W'($signed(x_r[b+m])) * LOW_W'(coef_low(FARROW_COEF[j][m]));
+          high_r[j][b][m] <= HIGH_W'($signed(x_r[b+m])) * HIGH_W'(coef_high(FARROW_COEF[j][m]));
         end
       end
     end
   end
 
   // -------------------------------------------------------------------------
-  // Groups of four taps
+  // Groups of four taps, low and high words apart
   // -------------------------------------------------------------------------
-  // The rounding constant rides in the first group.
+  // The rounding constant rides in the first low group.
   always_comb begin
     for (int j = 0; j < FARROW_ORDER; j++) begin
       for (int b = 0; b < LANES; b++) begin
         for (int q = 0; q < GROUPS; q++) begin
-          group_nxt[j][b][q] = q == 0 ? GROUP_W'(1 << (DROP - 1)) : '0;
+          low_group_nxt[j][b][q]  = q == 0 ? LOW_GROUP_W'(1 << (DROP - 1)) : '0;
+          high_group_nxt[j][b][q] = '0;
           for (int m = q * GROUP_TAPS; m < (q + 1) * GROUP_TAPS && m < FARROW_TAPS; m++) begin
-            group_nxt[j][b][q] += GROUP_W'(product_r[j][b][m]);
+            low_group_nxt[j][b][q] += LOW_GROUP_W'(low_r[j][b][m]);
+            high_group_nxt[j][b][q] += HIGH_GROUP_W'(high_r[j][b][m]);
           end
         end
       end
@@ -76,7 +157,8 @@ module wgx_timing_farrow
   end
 
   always_ff @(posedge i_clk) begin
-    group_r <= group_nxt;
+    low_group_r  <= low_group_nxt;
+    high_group_r <= high_group_nxt;
   end
 
   // -------------------------------------------------------------------------
@@ -85,16 +167,20 @@ module wgx_timing_farrow
   always_comb begin
     for (int j = 0; j < FARROW_ORDER; j++) begin
       for (int b = 0; b < LANES; b++) begin
-        sum[j][b] = '0;
-        for (int q = 0; q < GROUPS; q++) sum[j][b] += SUM_W'(group_r[j][b][q]);
-        rounded[j][b] = sum[j][b] >>> DROP;
-        if (j == FARROW_ORDER - 1 && rounded[j][b] > SUM_W'(CUBIC_MAX)) begin
+        word_t [ROWS-1:0] rows;
+        for (int q = 0; q < GROUPS; q++) begin
+          rows[q]        = SUM_W'(low_group_r[j][b][q]);
+          rows[GROUPS+q] = SUM_W'(high_group_r[j][b][q]) <<< SPLIT;
+        end
+        sum[j][b] = add_pair(compress(rows));
+        rounded[j][b] = ROUNDED_W'(sum[j][b] >>> DROP);
+        if (CUBIC_CLIPS && j == FARROW_ORDER - 1 && int'(rounded[j][b]) > CUBIC_MAX) begin
           v_nxt[j][b] = V_W'(CUBIC_MAX);
-        end else if (j == FARROW_ORDER - 1 && rounded[j][b] < SUM_W'(CUBIC_MIN)) begin
+        end else if (CUBIC_CLIPS && j == FARROW_ORDER - 1 && int'(rounded[j][b]) < CUBIC_MIN) begin
           v_nxt[j][b] = V_W'(CUBIC_MIN);
-        end else if (rounded[j][b] > SUM_W'(V_MAX)) begin
+        end else if (int'(rounded[j][b]) > V_MAX) begin
           v_nxt[j][b] = V_W'(V_MAX);
-        end else if (rounded[j][b] < SUM_W'(V_MIN)) begin
+        end else if (int'(rounded[j][b]) < V_MIN) begin
           v_nxt[j][b] = V_W'(V_MIN);
         end else begin
           v_nxt[j][b] = V_W'(rounded[j][b]);
@@ -109,6 +195,13 @@ module wgx_timing_farrow
         o_v[j][b] <= v_nxt[j][b];
       end
     end
+  end
+
+  // -------------------------------------------------------------------------
+  // Elaboration checks
+  // -------------------------------------------------------------------------
+  if (ROWS != 6) begin : g_rows_check
+    $error("the total's carry-save tree takes six rows");
   end
 
 endmodule

@@ -30,38 +30,174 @@ module wgx_timing_horner
   // exact. The other steps read their sub-filters from a copy of the window
   // taken a cycle later, which halves the load on the select.
   //
+  // Each step sums radix-4 Booth rows and its sub-filter in a carry-save
+  // tree and ends in a carry-select adder, because for a plain multiply-add
+  // synthesis builds a ripple carry over the whole product, which left these
+  // stages at zero slack in the synthesis of the chip. The second and third
+  // steps take mu as Booth digits recoded a cycle earlier. The rounding
+  // constant of the last step is added to v_0 a step ahead.
+  //
   // With EARLY set, the cubic and square words are picked a cycle ahead,
   // from i_v_ahead with i_sel_ahead, in the cycle that the NCO forms its
   // selects, so the first step starts from registers. i_v_ahead must then
   // equal i_v one cycle later. Without EARLY the two ahead inputs are unused.
 
   localparam int V_FRAC = 2;
-  localparam int ACC_INT_W = V_W - V_FRAC + 2;
   localparam int ACC2_FRAC = 1;
   localparam int ACC1_FRAC = 2;
-  localparam int ACC2_W = ACC_INT_W + ACC2_FRAC;
-  localparam int ACC1_W = ACC_INT_W + ACC1_FRAC;
+  localparam int ORDER_W = $clog2(FARROW_ORDER);
+
+  // Largest magnitude of sub-filter v_j from a FE_W-bit sample, in units of
+  // 2^-V_FRAC
+  function automatic int sub_filter_bound(input logic [ORDER_W-1:0] order);
+    int gain = 0;
+    for (int m = 0; m < FARROW_TAPS; m++) begin
+      gain += FARROW_COEF[order][m] < 0 ? -int'(FARROW_COEF[order][m]) : int'(FARROW_COEF[order][m]);
+    end
+    return ((gain << (FE_W - 1)) >> (COEF_FRAC - V_FRAC)) + 1;
+  endfunction
+
+  // The two results are held to the range that the sub-filters of a FE_W-bit
+  // sample can reach, which shortens the second and third multiplies. Words
+  // beyond that range, as in registers before the first samples, can give
+  // other results than a wider datapath.
+  localparam int V3_BOUND = sub_filter_bound(ORDER_W'(3));
+  localparam int V2_BOUND = sub_filter_bound(ORDER_W'(2));
+  localparam int V1_BOUND = sub_filter_bound(ORDER_W'(1));
+  localparam int ACC2_BOUND = ((V3_BOUND + V2_BOUND) >> (V_FRAC - ACC2_FRAC)) + 1;
+  localparam int ACC1_BOUND = (ACC2_BOUND << (ACC1_FRAC - ACC2_FRAC)) +
+      (V1_BOUND >> (V_FRAC - ACC1_FRAC)) + 1;
+  localparam int ACC2_W = $clog2(ACC2_BOUND + 1) + 1;
+  localparam int ACC1_W = $clog2(ACC1_BOUND + 1) + 1;
   localparam int PROD_W = ACC1_W + MU_W + 1;
   localparam int MU1_W = 8;
-  localparam int PROD1_W = CUBIC_W + MU1_W + 1;
   localparam int TS_MAX = (1 << (TS_W - 1)) - 1;
   localparam int TS_MIN = -(1 << (TS_W - 1));
+  localparam int DIGITS = MU_W / 2 + 1;
+  localparam int ROWS = DIGITS + 1;
+  localparam int LOW_W = PROD_W / 2;
+  localparam int ROUND_V = 1 << (V_FRAC - 1);
+  localparam int OUT_SHIFT = ACC1_FRAC + MU_W;
+  localparam int LAST_LOW_W = OUT_SHIFT + TS_W / 2 - 1;
+  localparam int LAST_HIGH_W = PROD_W - LAST_LOW_W;
+  localparam int CHECK_W = PROD_W - (OUT_SHIFT + TS_W - 1);
 
-  logic        [    LANES-1:0][       1:0][V_W-1:0] picked;
-  logic        [    LANES-1:0][WINDOW-1:0]          sel_r;
-  logic        [   WINDOW-1:0][   V_W-1:0]          w1_r;
-  logic        [   WINDOW-1:0][   V_W-1:0]          w0_r;
-  logic signed [   ACC2_W-1:0]                      acc2_nxt  [LANES];
-  logic signed [   ACC1_W-1:0]                      acc1_nxt  [LANES];
-  logic signed [   ACC2_W-1:0]                      acc2_r    [LANES];
-  logic signed [   ACC1_W-1:0]                      acc1_r    [LANES];
-  logic signed [      V_W-1:0]                      v1        [LANES];
-  logic signed [      V_W-1:0]                      v0_nxt    [LANES];
-  logic signed [      V_W-1:0]                      v0_rr     [LANES];
-  logic        [     MU_W-1:0]                      mu_r      [LANES];
-  logic        [     MU_W-1:0]                      mu_rr     [LANES];
-  logic signed [ACC_INT_W-1:0]                      rounded   [LANES];
-  tsamp_t                                           sample_nxt[LANES];
+  // Booth digit of mu, one-hot or zero
+  typedef struct packed {
+    logic plus_one;
+    logic minus_one;
+    logic plus_two;
+    logic minus_two;
+  } digit_t;
+
+  typedef digit_t [DIGITS-1:0] booth_t;
+  typedef logic [PROD_W-1:0] word_t;
+  typedef word_t [ROWS-1:0] rows_t;
+  typedef word_t [1:0] pair_t;
+
+  // Radix-4 recoding of an unsigned mu
+  function automatic booth_t booth_recode(input logic [MU_W-1:0] mu);
+    logic   [2*DIGITS:0] padded;
+    logic   [       2:0] triple;
+    booth_t              digits;
+    padded = {{(2 * DIGITS - MU_W) {1'b0}}, mu, 1'b0};
+    for (int d = 0; d < DIGITS; d++) begin
+      triple              = padded[2*d+:3];
+      digits[d].plus_one  = triple inside {3'b001, 3'b010};
+      digits[d].minus_one = triple inside {3'b101, 3'b110};
+      digits[d].plus_two  = triple == 3'b011;
+      digits[d].minus_two = triple == 3'b100;
+    end
+    return digits;
+  endfunction
+
+  // Booth rows of a sign-extended value, modulo 2^PROD_W. The negation bit
+  // of a row rides in the free low bits of the next row, which is safe
+  // because the top digit of an unsigned mu is never negative. The last
+  // row is left empty for the sub-filter.
+  function automatic rows_t booth_rows(input word_t value, input booth_t digits);
+    rows_t rows;
+    word_t row;
+    rows = '0;
+    for (int d = 0; d < DIGITS; d++) begin
+      row = ({PROD_W{digits[d].plus_one}} & value) | ({PROD_W{digits[d].minus_one}} & ~value) |
+          ({PROD_W{digits[d].plus_two}} & (value << 1)) |
+          ({PROD_W{digits[d].minus_two}} & ~(value << 1));
+      rows[d] = row << (2 * d);
+      if (d > 0) begin
+        rows[d][2*d-2] = digits[d-1].minus_one | digits[d-1].minus_two;
+      end
+    end
+    return rows;
+  endfunction
+
+  // Full adders across a word
+  function automatic pair_t add_three(input word_t a, input word_t b, input word_t c);
+    pair_t pair;
+    pair[0] = a ^ b ^ c;
+    pair[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return pair;
+  endfunction
+
+  // Carry-save tree of ROWS = 7 rows in four full-adder levels
+  function automatic pair_t compress(input rows_t rows);
+    pair_t level1_a;
+    pair_t level1_b;
+    pair_t level2;
+    pair_t level3;
+    level1_a = add_three(rows[0], rows[1], rows[2]);
+    level1_b = add_three(rows[3], rows[4], rows[5]);
+    level2   = add_three(level1_a[0], level1_a[1], level1_b[0]);
+    level3   = add_three(level2[0], level2[1], level1_b[1]);
+    return add_three(level3[0], level3[1], rows[6]);
+  endfunction
+
+  // Carry-select adder of a carry-save pair
+  function automatic word_t add_pair(input pair_t pair);
+    logic [         LOW_W:0] low;
+    logic [PROD_W-LOW_W-1:0] high_carry;
+    logic [PROD_W-LOW_W-1:0] high_plain;
+    low        = {1'b0, pair[0][LOW_W-1:0]} + {1'b0, pair[1][LOW_W-1:0]};
+    high_plain = pair[0][PROD_W-1:LOW_W] + pair[1][PROD_W-1:LOW_W];
+    high_carry = pair[0][PROD_W-1:LOW_W] + pair[1][PROD_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
+  endfunction
+
+  // Last step's carry-select adder with the saturation to TS_W bits. Each
+  // high half is checked for range before the low carry picks one, so only
+  // a select follows the low adder.
+  function automatic tsamp_t add_pair_saturated(input pair_t pair);
+    logic [   LAST_LOW_W:0] low;
+    logic [LAST_HIGH_W-1:0] high    [2];
+    logic                   in_range[2];
+    logic                   pick;
+    low     = {1'b0, pair[0][LAST_LOW_W-1:0]} + {1'b0, pair[1][LAST_LOW_W-1:0]};
+    high[0] = pair[0][PROD_W-1:LAST_LOW_W] + pair[1][PROD_W-1:LAST_LOW_W];
+    high[1] = pair[0][PROD_W-1:LAST_LOW_W] + pair[1][PROD_W-1:LAST_LOW_W] + 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      in_range[i] = &high[i][LAST_HIGH_W-1-:CHECK_W] | ~|high[i][LAST_HIGH_W-1-:CHECK_W];
+    end
+    pick = low[LAST_LOW_W];
+    if (in_range[pick]) begin
+      return {high[pick][OUT_SHIFT+TS_W-LAST_LOW_W-1:0], low[LAST_LOW_W-1:OUT_SHIFT]};
+    end
+    return high[pick][LAST_HIGH_W-1] ? tsamp_t'(TS_MIN) : tsamp_t'(TS_MAX);
+  endfunction
+
+  logic        [ LANES-1:0][       1:0][V_W-1:0] picked;
+  logic        [ LANES-1:0][WINDOW-1:0]          sel_r;
+  logic        [WINDOW-1:0][   V_W-1:0]          w1_r;
+  logic        [WINDOW-1:0][   V_W-1:0]          w0_r;
+  logic signed [ACC2_W-1:0]                      acc2_nxt  [LANES];
+  logic signed [ACC1_W-1:0]                      acc1_nxt  [LANES];
+  logic signed [ACC2_W-1:0]                      acc2_r    [LANES];
+  logic signed [ACC1_W-1:0]                      acc1_r    [LANES];
+  logic signed [   V_W-1:0]                      v1        [LANES];
+  logic signed [     V_W:0]                      v0_nxt    [LANES];
+  logic signed [     V_W:0]                      v0_rr     [LANES];
+  booth_t                                        mu_r      [LANES];
+  booth_t                                        mu_rr     [LANES];
+  tsamp_t                                        sample_nxt[LANES];
 
   // -------------------------------------------------------------------------
   // Select and first Horner step
@@ -102,11 +238,15 @@ module wgx_timing_horner
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      logic signed [PROD1_W-1:0] cubic;
-      logic signed [ PROD_W-1:0] product;
-      cubic = PROD1_W'($signed(picked[k][1][CUBIC_W-1:0])) *
-          $signed({1'b0, i_mu[k][MU_W-1-:MU1_W]});
-      product = (PROD_W'(cubic) <<< (MU_W - MU1_W)) + (PROD_W'($signed(picked[k][0])) <<< MU_W);
+      logic signed [PROD_W-1:0] product;
+      word_t                    cubic;
+      logic        [  MU_W-1:0] mu_top;
+      rows_t                    rows;
+      cubic = PROD_W'($signed(picked[k][1][CUBIC_W-1:0]));
+      mu_top = {i_mu[k][MU_W-1-:MU1_W], (MU_W - MU1_W)'(0)};
+      rows = booth_rows(cubic, booth_recode(mu_top));
+      rows[ROWS-1] = PROD_W'($signed(picked[k][0])) <<< MU_W;
+      product = add_pair(compress(rows));
       acc2_nxt[k] = ACC2_W'(product >>> (MU_W + V_FRAC - ACC2_FRAC));
     end
   end
@@ -114,7 +254,7 @@ module wgx_timing_horner
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
       acc2_r[k] <= acc2_nxt[k];
-      mu_r[k]   <= i_mu[k];
+      mu_r[k]   <= booth_recode(i_mu[k]);
     end
     sel_r <= i_sel;
     w1_r  <= i_v[1];
@@ -127,7 +267,8 @@ module wgx_timing_horner
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       logic signed [PROD_W-1:0] product;
-      logic [V_W-1:0] v0;
+      logic        [   V_W-1:0] v0;
+      rows_t                    rows;
       v1[k] = '0;
       v0    = '0;
       for (int i = 0; i < WINDOW; i++) begin
@@ -136,9 +277,10 @@ module wgx_timing_horner
           v0    = v0 | w0_r[i];
         end
       end
-      v0_nxt[k] = $signed(v0);
-      product = PROD_W'(acc2_r[k]) * $signed({1'b0, mu_r[k]}) +
-          (PROD_W'(v1[k]) <<< (ACC2_FRAC + MU_W - V_FRAC));
+      v0_nxt[k] = (V_W + 1)'($signed(v0)) + (V_W + 1)'(ROUND_V);
+      rows = booth_rows(PROD_W'(acc2_r[k]), mu_r[k]);
+      rows[ROWS-1] = PROD_W'(v1[k]) <<< (ACC2_FRAC + MU_W - V_FRAC);
+      product = add_pair(compress(rows));
       acc1_nxt[k] = ACC1_W'(product >>> (ACC2_FRAC + MU_W - ACC1_FRAC));
     end
   end
@@ -156,13 +298,10 @@ module wgx_timing_horner
   // -------------------------------------------------------------------------
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      logic signed [PROD_W-1:0] product;
-      product = PROD_W'(acc1_r[k]) * $signed({1'b0, mu_rr[k]}) + (
-          PROD_W'(v0_rr[k]) <<< (ACC1_FRAC + MU_W - V_FRAC)) + PROD_W'(1 << (ACC1_FRAC + MU_W - 1));
-      rounded[k] = ACC_INT_W'(product >>> (ACC1_FRAC + MU_W));
-      if (rounded[k] > ACC_INT_W'(TS_MAX)) sample_nxt[k] = tsamp_t'(TS_MAX);
-      else if (rounded[k] < ACC_INT_W'(TS_MIN)) sample_nxt[k] = tsamp_t'(TS_MIN);
-      else sample_nxt[k] = tsamp_t'(rounded[k]);
+      rows_t rows;
+      rows = booth_rows(PROD_W'(acc1_r[k]), mu_rr[k]);
+      rows[ROWS-1] = PROD_W'(v0_rr[k]) <<< (ACC1_FRAC + MU_W - V_FRAC);
+      sample_nxt[k] = add_pair_saturated(compress(rows));
     end
   end
 
@@ -170,6 +309,13 @@ module wgx_timing_horner
     for (int k = 0; k < LANES; k++) begin
       o_sample[k] <= sample_nxt[k];
     end
+  end
+
+  // -------------------------------------------------------------------------
+  // Elaboration checks
+  // -------------------------------------------------------------------------
+  if (ROWS != 7) begin : g_rows_check
+    $error("the carry-save tree takes seven rows");
   end
 
 endmodule
