@@ -81,8 +81,8 @@ mu                Q0.10                   Truncated candidate fraction
 Coefficient h_j   Q2.10, 13 bits          Generated table
 Sub-filter v_j    Q13.2, 16 bits          Rounded, saturated
 Sub-filter v_3    Q11.2, 14 bits          Saturated, as read by Horner
-Horner, stage 1   Q15.1, 17 bits          Truncated
-Horner, stage 2   Q15.2, 18 bits          Truncated
+Horner, stage 1   Q13.1, 15 bits          Truncated
+Horner, stage 2   Q13.2, 16 bits          Truncated
 Horner, stage 3   Integer, tsamp_t        Rounded, saturated
 MM lane error     23 bits                 y * yhat products
 Phase error probe lane sum / 256          Saturated to 16 bits
@@ -114,10 +114,20 @@ Interpolator
 Each base sample b has four sub-filters v_j(b) = sum h_j[m] x[b - 5 + m]
 over twelve samples, and the sample at b + mu is ((v_3 mu + v_2) mu + v_1)
 mu + v_0. The sub-filters depend on the input samples only. They run in four
-stages (a copy of the samples per order, the tap products, sums of four
+stages (a register of the samples, the partial tap products, sums of four
 taps, the total with rounding) and reach the NCO's block ahead of it, so
 only the sample select and the three Horner stages follow mu, and these take
 three cycles after the NCO.
+
+Each tap is split as h = 64 h_high + h_low with h_low in -32 .. 31, and the
+sample's products with the two parts are registered apart, so that each
+product ends in an adder of about half the length of a whole tap product.
+The third stage sums the low and the high products of four taps separately,
+and the last stage adds the six sums in a carry-save tree that ends in a
+carry-select adder. The total is 24 bits wide, enough for 512 times the
+largest sum of tap magnitudes (5,712, of h_2). A saturation is built only
+where the taps can reach its limit, which the present taps never do. The
+sub-filter outputs and their latency are those of one product per tap.
 
 The main bank picks v_3 and v_2 of each lane in the NCO's own cycle, from
 the block the NCO works on (v_next_r, which moves to v_this_r at the same
@@ -135,6 +145,19 @@ are truncated to one and two fraction bits, which shortens the second and
 third multiplies. This costs 0.2 dB at 3.6 Gb/s + 0.2 % and 0.3 dB at
 1.92 Gb/s in the unit test. A constant input still gives exactly zero in
 both, so the interpolator stays exact at DC.
+
+Every Horner stage sums the radix-4 Booth rows of its multiply and its
+sub-filter in a carry-save tree of four full-adder levels and ends in a
+carry-select adder. The second and third stages take Booth digits recoded
+from mu a stage earlier, and the rounding constant of the third stage is
+added to v_0 in the second. The third stage checks both high halves of its
+adder for the range of tsamp_t before the low carry picks one, so only a
+select follows the low adder. The results of the first and second stages are
+held at 15 and 16 bits, the range that the sub-filters of a 10-bit sample
+can reach (at most 8,312 and 25,058 in their last bits), and the widths are
+derived from the taps. For sub-filter words in that range the samples are
+those of the plain multiply-add. Words beyond it only occur in registers
+that no sample has reached yet.
 
 The coefficients come from a weighted least-squares fit that the script
 gen_timing_tables.py in scripts performs, with the channel at PW50/T = 2. The
@@ -174,12 +197,57 @@ Rate           Unit test   Script     Cubic Lagrange
 
 The requirement of -42 dB is met at 3.6 Gb/s + 0.2 %, 3.6 Gb/s and
 1.92 Gb/s, and missed from 2.3 to 3.3 Gb/s, by up to 9 dB at 2.7 Gb/s.
-There the readback near the ADC Nyquist frequency, which no Farrow of up to
-sixteen taps interpolates, reaches T-frequencies where the EPR4 equalizer
-has gain, through the mu harmonics of its error. The channel of the
-top-level tests, PW50/T = 2.5, has less power there, and the script puts the
-error at 2.7 Gb/s at -39 dB for it. The unit test reports the four mid rates
-without failing on them.
+The error there comes from readback between 0.45 and 0.5 cycles per sample,
+close to the ADC Nyquist frequency, which a short FIR does not interpolate.
+The mu harmonics of its error land at T-frequencies where the EPR4
+equalizer has gain. The channel of the top-level tests, PW50/T = 2.5, has
+less power there, and the script puts the error at 2.7 Gb/s at -39 dB for
+it. The unit test reports the four mid rates without failing on them.
+
+The script prints the figures of the two tables below when it is run as
+follows.
+
+.. code-block:: sh
+
+   python3 scripts/gen_timing_tables.py --study
+
+The first table splits the error of the unit's taps by the band of the
+readback tone, in cycles per sample. Below 0.4 cycles per sample the error
+stays near -51 dB at every rate, which is the floor that the fit and the
+13-bit taps leave.
+
+============== ======== ========= ========== =========== ===========
+Rate           Total    0 - 0.3   0.3 - 0.4  0.4 - 0.45  0.45 - 0.5
+============== ======== ========= ========== =========== ===========
+3.6 Gb/s +0.2% -42.6 dB -50.5 dB  -50.2 dB   -48.8 dB    -46.3 dB
+3.3 Gb/s       -36.7 dB -50.7 dB  -51.4 dB   -51.1 dB    -37.3 dB
+3.0 Gb/s       -33.3 dB -50.8 dB  -54.4 dB   -47.6 dB    -33.5 dB
+2.7 Gb/s       -33.7 dB -50.8 dB  -57.7 dB   -43.7 dB    -34.3 dB
+2.4 Gb/s       -38.1 dB -50.6 dB  -60.1 dB   -44.9 dB    -39.5 dB
+2.3 Gb/s       -40.6 dB -50.5 dB  -60.8 dB   -46.5 dB    -42.6 dB
+1.92 Gb/s      -49.6 dB -50.2 dB  -64.5 dB   -60.4 dB    -65.1 dB
+============== ======== ========= ========== =========== ===========
+
+The second table gives the error of other structures, each fitted with the
+nine rates of the script weighted alike, next to the unit's taps. A
+sixth-order polynomial or a separate cubic for each half of the mu range
+gains 0.1 dB at most, because the error is set by the response of the taps
+near the Nyquist frequency and not by the polynomial in mu. Each doubling of
+the taps gains about 3.5 dB at 3.0 Gb/s, and 48 taps, four times the present
+bank, still reach only -40.9 dB there. No sub-filter bank of a size that
+fits the unit meets -42 dB at every rate, so the twelve taps were kept.
+
+============ ===== ======== ============== ======== ======== ======== ========
+Taps         Order mu parts 3.6 Gb/s +0.2% 3.3 Gb/s 3.0 Gb/s 2.7 Gb/s 2.3 Gb/s
+============ ===== ======== ============== ======== ======== ======== ========
+12, the unit 3     1        -42.6 dB       -36.7 dB -33.3 dB -33.7 dB -40.6 dB
+12           3     1        -41.0 dB       -36.3 dB -33.6 dB -34.5 dB -42.1 dB
+12           3     2        -41.1 dB       -36.4 dB -33.6 dB -34.5 dB -42.1 dB
+12           6     1        -41.1 dB       -36.4 dB -33.6 dB -34.5 dB -42.1 dB
+16           3     1        -43.2 dB       -37.8 dB -35.2 dB -36.5 dB -44.8 dB
+24           3     1        -46.7 dB       -40.0 dB -37.4 dB -38.9 dB -47.7 dB
+48           3     1        -51.1 dB       -43.4 dB -40.9 dB -42.7 dB -52.2 dB
+============ ===== ======== ============== ======== ======== ======== ========
 
 A table per rate band, chosen from nco_step at the gate start, was weighed
 with the script by fitting the taps at one rate alone. The table lists the
@@ -323,13 +391,34 @@ differ only by the drift, and the bias nearly drops out of nu. The two
 changes together cleared the failing gate of the phase sweep at 2.56 Gb/s
 (see the measured figures).
 
-The integrator is preloaded with -nu * nco_step and, one cycle later, D takes
--(e2 + nu * n) * T, where n counts T-samples from the centre of the second
-window to the cycle in which the new step takes effect. The count is
-estimated from the NCO index two blocks before the preload and the size of
-the last block with samples, so the drift is ready in the cycle of the
-preload. The loop then ignores the errors already in flight for twelve
-cycles and runs. zps_spacing must be at least zps_len, and zps_spacing times
+The phase is loaded twice, early and exact. While the second angle is
+computed, the unit forms r = n1 / zps_spacing, where n1 counts T-samples from
+the centre of the second window to nine blocks after the block in which the
+second window completes, and from it 1 + r, -r e1 and both times the period.
+When e2 arrives, one multiply-add gives the extrapolated phase
+((1 + r) e2 - r e1) T in samples, and in the next cycle D takes it less its
+whole turns of T, so the early load moves the T-instants by at most T / 2.
+The count n1 is predicted from the NCO index and the size of the last block
+with samples. Until the exact load, a T-sample is therefore off by nu times
+its distance from that point, at most two blocks, plus nu times the error of
+the prediction, which cycles without samples cause.
+
+The exact load comes four cycles after the early one. The integrator is
+preloaded with -nu * nco_step and, one cycle later, D takes -(e2 + nu * n) * T
+less the phase that the early load applied, wrapped to a magnitude of at most
+0.5 T. Here n counts T-samples from the centre of the second window to the
+cycle in which the new step takes effect. The count is estimated from the
+NCO index two blocks before the preload and the size of the last block with
+samples, so the drift is ready in the cycle of the preload. The two loads end
+at the phase of a single exact load. When the two wrap to different whole
+turns, the sum differs from it by one period taken to 2^-10 samples instead
+of one T, which is at most 0.001 T.
+
+The early load is skipped, and the exact load applies the whole phase, when
+e1 is not known three cycles after the second window completes, when r
+reaches 8, or when the extrapolated phase reaches 2.5 T in magnitude. The
+loop ignores the errors already in flight for twelve cycles after each load
+and then runs. zps_spacing must be at least zps_len, and zps_spacing times
 the largest frequency offset must stay below 0.5 T.
 
 Register Values
@@ -346,15 +435,26 @@ TR_ACQ       0x00010100   acq_len 256, zps_enable 1
 TR_ZPS       0x06030008   zps_start 8, zps_len 48, zps_spacing 96
 ============ ============ ==============================================
 
-The windows end at T-sample 152, and the load lands at T-sample 263 at
-3.6 Gb/s and 204 at 1.92 Gb/s, before the first checked group at T-sample
-276. Later or longer windows would land the load after it at 3.6 Gb/s.
+The windows end at T-sample 152. The table gives the first T-sample that
+each load moves, counted from the gate start, as timing_loop prints it for
+its gates without cycles without samples. Both loads land before the first
+checked group at T-sample 276. Later or longer windows would land the exact
+load after it at 3.6 Gb/s.
 
-At 3.6 Gb/s the load therefore lands after the end of a 256-bit preamble,
-and the first bits of the sync mark are taken at the free-running phase of
-the windows. The top-level tests average_prbs11 and gate_lengths lose marks
-there. Three versions that land the load two cycles earlier, at T-sample
-248, were tried, and the table lists what they gave.
+============ ============ ============
+Rate         Early load   Exact load
+============ ============ ============
+1.92 Gb/s    196          212 to 213
+3.6 Gb/s     241          270 to 271
+============ ============ ============
+
+A gate whose preamble holds 256 bits after the gate start reaches its sync
+mark at T-sample 256. With the exact load alone, the first bits of the mark
+were decided at the free-running phase of the windows at 3.6 Gb/s, and the
+top-level tests average_prbs11 and gate_lengths lost marks. The early load
+lands 15 T-samples before the mark, and both tests pass in both simulators.
+Three versions that moved the single load two cycles earlier, to T-sample
+256, were also tried, and the table lists what they gave.
 
 ================================ ===========================================
 Version                          Result
@@ -371,9 +471,13 @@ emitted meanwhile counted        fails at 0.037 T (2.56 Gb/s gate with
 ================================ ===========================================
 
 In the second version n is predicted over seven blocks instead of five, and
-a cycle without samples among them costs nu times a block. None of the
-versions was kept, because each fails a test that passes now, and the mark
-loss at 3.6 Gb/s remains open.
+a cycle without samples among them costs nu times a block. None of these
+versions was kept, because each failed a test that passed. The early load
+leaves the exact load and its count n as they were, so the phase after the
+zero-phase start does not depend on the prediction of n1. On the 54 gates of
+timing_loop and timing_phase_sweep, 26 residual maxima stayed the same to
+0.0001 T, and the others moved by at most 0.0033 T, 17 up and 11 down. No
+gate crossed 0.03 T. The moves were not traced to their cause.
 
 The tracking gains hold a residual frequency error of the zero-phase start
 for about 100 T before the integrator takes it over. With the sampling phase
@@ -431,11 +535,17 @@ Rate         Gates   Residual max    Gates failed
 ================= ========= ================================
 Preamble gate     Target    Phase off the target's pattern
 ================= ========= ================================
-3.6 Gb/s          EPR4      0.013 T
+3.6 Gb/s          EPR4      0.002 T
 3.0 Gb/s          EPR4      0.002 T
-1.92 Gb/s         PR4       0.017 T
-3.6 Gb/s          PR4       0.018 T
+1.92 Gb/s         PR4       0.015 T
+3.6 Gb/s          PR4       0.012 T
 ================= ========= ================================
+
+The check starts with the T-samples that leave the NCO after the zero-phase
+start ends. The first block of them lies before the exact load, so with the
+exact load alone it was taken at the free-running phase, which put the
+3.6 Gb/s gates at 0.013 T (EPR4) and 0.018 T (PR4). The early load has moved
+it.
 
 The unit test timing_phase_sweep runs the same stimulus on two further
 seeds. Every gate passes, as the table shows. Before the changes of the
@@ -446,7 +556,7 @@ Rate         Worst residual    Gates above 0.03 T
 ============ ================= ===================
 1.92 Gb/s    0.025 T           0 of 12
 2.56 Gb/s    0.029 T           0 of 2
-3.0 Gb/s     0.013 T           0 of 3
+3.0 Gb/s     0.011 T           0 of 3
 3.6 Gb/s     0.025 T           0 of 10
 ============ ================= ===================
 
@@ -474,9 +584,9 @@ latency. A wider loop is worse. kp_acq 5 from the load to T-sample 512 put
 values.
 
 The windows must end by T-sample 152 at the reset values, because the
-arithmetic from the end of the second window to the load takes fifteen
-cycles (111 T at 3.6 Gb/s), and the load must land before the first checked
-group at T-sample 276. A functional copy of the unit, with the drift, load
+arithmetic from the end of the second window to the exact load takes fifteen
+cycles (111 T at 3.6 Gb/s), and the exact load must land before the first
+checked group at T-sample 276. A functional copy of the unit, with the drift, load
 and preload arithmetic made combinational so that the load lands two cycles
 earlier, was run on the stimulus of timing_loop and on the two runs of the
 table below, 113 gates in all. It is not a design that meets 480 MHz, only a
@@ -488,17 +598,22 @@ margin needs windows that reach much further into the preamble, and with it
 a later first checked group or a longer preamble than the requirement gives.
 
 The same stimulus on eight further seeds was run outside the test suite. The
-table compares full-width Horner results with the present design. Neither
-meets the target in every gate.
+table compares full-width Horner results and truncated ones, both with the
+exact load alone, with the present design, which truncates and adds the
+early load. None of them meets the target in every gate. Over these 86
+gates the early load moved the residual max of single gates by up to
+0.007 T in either direction, and its mean by less than 0.0001 T.
 
-=========== ================= ==================== ============================
-Seeds       Horner results    Gates above 0.03 T   Worst residual
-=========== ================= ==================== ============================
-4 to 7      Full width        3 of 43              0.035 T (2.56 Gb/s)
-4 to 7      Truncated         3 of 43              0.035 T (2.56 Gb/s)
-2, 3, 8, 9  Full width        1 of 43              0.072 T (3.6 Gb/s, 0 %)
-2, 3, 8, 9  Truncated         2 of 43              0.072 T (3.6 Gb/s, 0 %)
-=========== ================= ==================== ============================
+=========== =========================== ==================== ============================
+Seeds       Design                      Gates above 0.03 T   Worst residual
+=========== =========================== ==================== ============================
+4 to 7      Full width, exact load      3 of 43              0.035 T (2.56 Gb/s)
+4 to 7      Truncated, exact load       3 of 43              0.035 T (2.56 Gb/s)
+4 to 7      Truncated, early load       3 of 43              0.036 T (2.56 Gb/s)
+2, 3, 8, 9  Full width, exact load      1 of 43              0.072 T (3.6 Gb/s, 0 %)
+2, 3, 8, 9  Truncated, exact load       2 of 43              0.072 T (3.6 Gb/s, 0 %)
+2, 3, 8, 9  Truncated, early load       2 of 43              0.072 T (3.6 Gb/s, 0 %)
+=========== =========================== ==================== ============================
 
 The gate of 0.072 T read a drift of 2.5e-4 T per T-sample on a channel
 without offset, and the zero-phase start then loaded 0.055 T off. The same
@@ -587,20 +702,26 @@ Synthesis
 
 The unit was synthesized alone at the slow corner of ASAP7 with the port
 budgets on a virtual clock, at the default aim of 0.97 of the 480 MHz
-period. The netlist meets the clock, as the table shows, and a second run of
-the same sources gave the same slack.
+period. The netlist of the last run meets the clock, as the table shows.
 
 ============================= ==========================================
 Figure                        Value
 ============================= ==========================================
-Worst slack                   +29.6 ps
-Worst path                    offs_fraction_r to offs_mid_r (offset
-                              delay product)
-Next paths                    +46.9 ps offset bank third Horner stage,
-                              +47.1 ps MM error, +54.0 ps preload product
-Cells                         80,534, of them 13,520 registers
-Area                          12,166 um2
+Worst slack                   +18.7 ps
+Worst path                    u_ted.s1_y_r to u_ted.o_mm (MM error)
+Next paths                    +47.6 ps MM error, +48.6 ps early load
+                              turns, +58.7 ps drift product, +59.9 ps
+                              sub-filter total, +65.9 ps early load
+Cells                         89,655, of them 13,537 registers
+Area                          13,166 um2
 ============================= ==========================================
+
+The early load of the zero-phase start adds two multiply-adds on the second
+error, one for its whole turns and one for the load in samples. The top bits
+of the error leave the angle stage from two registers of their own, one for
+each multiply, and the ratio multiply reads its own copy of the spacing
+reciprocal. With shared registers and wider operands these paths and the
+drift product missed by up to -34 ps.
 
 Before these changes the netlist missed by -21.6 ps at 0.97, on the path
 from u_nco.o_base_hot through the select into the first Horner stage, and met
@@ -621,10 +742,44 @@ gives back the 0.2 to 0.3 dB of interpolation error, made synthesis miss by
 -73.3 ps on the zero-phase start's load product, a path the change does not
 touch, so the truncated form was kept.
 
+In the synthesis of the whole instance, with the port delays on the real
+clock, three tap products of the sub-filters missed by -67.0 ps, on 27
+levels from a sample register. Synthesis merges the sample copies of the
+four orders into one register, whose bits drive up to 32 constant
+multipliers, and each tap product ended in a ripple adder of about 20 bits.
+The sub-filters now hold the samples once, split the taps and end the total
+in a carry-save tree, and the Horner stages use Booth rows, carry-save trees
+and carry-select adders on the narrower results (see Interpolator). The
+table gives the worst endpoint of each stage in the last run of the whole
+instance and of the unit alone. In the whole instance the sub-filter sums
+had +248.5 ps and the totals were not among the 4,000 worst endpoints, which
+end at +256.5 ps. The tap products had at least +195 ps in every run with
+the split taps.
+
+============================== ============== ==========
+Stage                          Whole instance Unit alone
+============================== ============== ==========
+Sub-filter tap products        +198.4 ps      +324.5 ps
+Sub-filter sums of four taps   +248.5 ps      +277.7 ps
+Sub-filter total               over +256 ps   +237.5 ps
+Horner stage 1, main bank      +5.0 ps        +107.2 ps
+Horner stage 1, offset bank    -40.3 ps       +106.5 ps
+Horner stage 2                 +165.6 ps      +191.1 ps
+Horner stage 3                 +61.5 ps       +20.0 ps
+============================== ============== ==========
+
+Before the change the second and third Horner stages had +1.0 ps and
++9.4 ps in the whole instance, and -15.7 ps and -66.7 ps in the next run
+with the same Horner sources. The second and third stages now keep a margin
+there. The first stage of the offset bank starts from the NCO's select,
+which has a fan-out of 31, and picks from a 14-word window before its
+multiply. It stays near zero in the whole instance (-40 ps to -18 ps over
+the last four runs), while paths of other units move by as much from run to
+run. Synthesis of the unit alone meets it with margin.
+
 Earlier changes for 480 MHz are these:
 
-* a fourth sub-filter stage and a sample copy per order, with one tap
-  product per register,
+* a fourth sub-filter stage, with one tap product per register,
 * the first Horner stage on a 14-bit cubic word and eight bits of mu,
 * the offset delay in three multiplies on six-bit parts of the fraction and
   the period at 2^-14 samples,
@@ -641,7 +796,7 @@ twelve cycles.
 
 The unit test reads signals inside the unit, because the ports do not show
 them: the NCO's valid, start, count, selects, mu, active and clamp flags for
-the T-instants, the zero-phase start's busy flag, the loop filter's lane sum,
+the T-instants, the zero-phase start's busy flag and load strobe, the loop filter's lane sum,
 and D of a second copy of the unit, which it forces for the latency check.
 The residual phase at the ports will come from the capture unit's timing
 probe.

@@ -6,18 +6,21 @@ module wgx_timing_angle
   import wgx_pkg::*;
   import wgx_timing_coef_pkg::*;
 #(
-    parameter int IQ_W = 18,
-    parameter int E_W  = 17
+    parameter int IQ_W   = 18,
+    parameter int E_W    = 17,
+    parameter int HIGH_W = 12
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_valid,
-    input  logic        [     2:0] i_blend,
-    input  logic                   i_half,
-    input  logic signed [IQ_W-1:0] i_i,
-    input  logic signed [IQ_W-1:0] i_q,
-    output logic                   o_valid,
-    output logic signed [ E_W-1:0] o_error
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_valid,
+    input  logic        [       2:0] i_blend,
+    input  logic                     i_half,
+    input  logic signed [  IQ_W-1:0] i_i,
+    input  logic signed [  IQ_W-1:0] i_q,
+    output logic                     o_valid,
+    output logic signed [   E_W-1:0] o_error,
+    output logic signed [HIGH_W-1:0] o_error_high,
+    output logic signed [HIGH_W-1:0] o_error_high_dup
 );
 
   // The 2T preamble sampled at the bit centres has its 1/(4T) phasor at 45
@@ -162,8 +165,12 @@ module wgx_timing_angle
     error_goal = error_nxt ^ {i_half, (E_W - 2)'(0)};
   end
 
+  // Two more registers hold the top bits, one for each multiply of the
+  // early load, which keeps the fan-out of o_error off their paths.
   always_ff @(posedge i_clk) begin
-    o_error <= E_W'(error_goal);
+    o_error          <= E_W'(error_goal);
+    o_error_high     <= error_goal[E_W-2-:HIGH_W];
+    o_error_high_dup <= error_goal[E_W-2-:HIGH_W];
   end
 
 endmodule

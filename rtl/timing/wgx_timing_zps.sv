@@ -77,6 +77,37 @@ module wgx_timing_zps
   localparam int PRELOAD_DROP = NU_FRAC - NU_TRIM - STEP_DROP;
   localparam int LOAD_LIFT = T_DROP - LOAD_W;
 
+  // The early load extrapolates with r = n / zps_spacing, formed before the
+  // second error arrives. n runs from the second window's centre to the
+  // middle of the blocks that only the early load corrects, nine blocks
+  // after the block in which the second window completes.
+  localparam int RATIO_FRAC = 8;
+  localparam int RATIO_W = 11;
+  localparam int RATIO_MAX = (1 << RATIO_W) - 1;
+  localparam int SPAN_W = 11;
+  localparam int SPAN_MAX = (1 << SPAN_W) - 1;
+  localparam int RATIO_PROD_W = SPAN_W + SP_RECIP_W;
+  localparam int SP_LEAD_MAX = 11;
+  localparam int RATIO_FULL_W = RATIO_PROD_W + SP_LEAD_MAX;
+  localparam int RATIO_DROP = 1 + SP_LEAD_MAX + SP_RECIP_W - RATIO_FRAC;
+  localparam int GAIN_W = RATIO_W + 2;
+  localparam int EARLY_HALF_BLOCKS = 18;
+  localparam int EARLY_STAGES = 3;
+  localparam int E_HIGH_W = 12;
+  localparam int EARLY_PROD_W = E_HIGH_W + GAIN_W;
+  localparam int EARLY_FRAC = E_HIGH_W + RATIO_FRAC;
+  localparam int SHIFT_PROD_W = W_W + RATIO_W + 1;
+  localparam int SHIFT_DROP = W_W + RATIO_FRAC - LOAD_W;
+  localparam int PERIOD_FRAC = STEP_FRAC_W - T_DROP;
+  localparam int GAIN_T_FRAC = 12;
+  localparam int GAIN_T_W = 18;
+  localparam int EARLY_LOAD_FRAC = E_HIGH_W + GAIN_T_FRAC;
+  localparam int EARLY_LOAD_W = E_HIGH_W + GAIN_T_W;
+  localparam int TURNS_W = EARLY_PROD_W - EARLY_FRAC;
+  localparam int TURNS_MAX = 2;
+  localparam int GAIN_PROD_W = GAIN_W + STEP_W - T_DROP + 1;
+  localparam int WRAPPED_W = PHASE_W - (STEP_FRAC_W - EARLY_LOAD_FRAC);
+
   typedef enum logic [2:0] {
     ZPS_IDLE,
     ZPS_MEASURE,
@@ -114,9 +145,27 @@ module wgx_timing_zps
   logic        [ STEP_W-T_DROP-1:0]                         period_r;
   logic signed [        LOAD_W-1:0]                         load_error_r;
   logic signed [  PHASE_PROD_W-1:0]                         load_product_r;
+  logic        [        SPAN_W-1:0]                         early_half_r;
+  logic        [  RATIO_PROD_W-1:0]                         ratio_product_r;
+  logic        [       RATIO_W-1:0]                         ratio_r;
+  logic                                                     ratio_over_r;
+  logic signed [  EARLY_PROD_W-1:0]                         shift_half_r;
+  logic signed [        GAIN_W-1:0]                         gain_r;
+  logic signed [        LOAD_W-1:0]                         shift_r;
+  logic        [  EARLY_STAGES-1:0]                         ratio_stage_r;
+  logic                                                     early_ready_r;
+  logic                                                     early_step_r;
+  logic                                                     early_used_r;
+  logic signed [      GAIN_T_W-1:0]                         gain_t_r;
+  logic signed [  PHASE_PROD_W-1:0]                         shift_t_r;
+  logic signed [           W_W-1:0]                         early_error_r;
+  logic signed [  EARLY_LOAD_W-1:0]                         early_load_r;
+  logic signed [       TURNS_W-1:0]                         turns_r;
+  logic signed [           W_W-1:0]                         residual_error_r;
   logic        [         OFF_W-1:0]                         window_start_r    [WINDOWS];
   logic        [       SP_LZ_W-1:0]                         sp_lead_r;
   logic        [    SP_RECIP_W-1:0]                         sp_recip_r;
+  logic        [    SP_RECIP_W-1:0]                         ratio_recip_r;
   logic signed [        HALF_W-1:0]                         half_base_r;
   logic        [               2:0]                         blend_r;
   logic signed [          TP_W-1:0]                         target_i_r;
@@ -142,6 +191,19 @@ module wgx_timing_zps
   logic        [              11:0]                         sp_norm;
   logic signed [     NU_FULL_W-1:0]                         nu_shifted;
   logic signed [           W_W-1:0]                         difference;
+  logic signed [        HALF_W-1:0]                         early_half;
+  logic        [  RATIO_FULL_W-1:0]                         ratio_shifted;
+  logic        [       RATIO_W-1:0]                         ratio;
+  logic                                                     ratio_over;
+  logic signed [  SHIFT_PROD_W-1:0]                         shift_product;
+  logic signed [      E_HIGH_W-1:0]                         second_high;
+  logic signed [      E_HIGH_W-1:0]                         second_high_dup;
+  logic signed [   STEP_W-T_DROP:0]                         period_signed;
+  logic signed [  EARLY_PROD_W-1:0]                         early_round;
+  logic signed [       TURNS_W-1:0]                         turns;
+  logic signed [  EARLY_LOAD_W-1:0]                         early_load;
+  logic signed [     WRAPPED_W-1:0]                         early_wrapped;
+  logic                                                     early_go;
 
   // -------------------------------------------------------------------------
   // Per-gate constants
@@ -160,6 +222,9 @@ module wgx_timing_zps
     half_base_r <= HALF_W'(1) - HALF_W'(i_length) - HALF_W'({window_start_r[1], 1'b0});
     sp_lead_r <= sp_lead;
     sp_recip_r <= RECIP_TABLE[sp_norm[10-:IDX_W]][RECIP_W-1-:SP_RECIP_W];
+    // A copy of the reciprocal feeds the early load's ratio, so that the
+    // drift multiply keeps the fan-out it was timed with.
+    ratio_recip_r <= RECIP_TABLE[sp_norm[10-:IDX_W]][RECIP_W-1-:SP_RECIP_W];
     blend_r           <= 3'(i_step >= BLEND_STEP[0]) + 3'(i_step >= BLEND_STEP[1])
                          + 3'(i_step >= BLEND_STEP[2]) + 3'(i_step >= BLEND_STEP[3]);
   end
@@ -291,18 +356,21 @@ module wgx_timing_zps
   end
 
   wgx_timing_angle #(
-      .IQ_W(IQ_W),
-      .E_W (E_W)
+      .IQ_W  (IQ_W),
+      .E_W   (E_W),
+      .HIGH_W(E_HIGH_W)
   ) u_angle (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(angle_go && state_r == ZPS_MEASURE),
-      .i_blend(blend_r),
-      .i_half (half_r),
-      .i_i    (issue_real),
-      .i_q    (issue_imag),
-      .o_valid(angle_valid),
-      .o_error(angle_error)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (angle_go && state_r == ZPS_MEASURE),
+      .i_blend         (blend_r),
+      .i_half          (half_r),
+      .i_i             (issue_real),
+      .i_q             (issue_imag),
+      .o_valid         (angle_valid),
+      .o_error         (angle_error),
+      .o_error_high    (second_high),
+      .o_error_high_dup(second_high_dup)
   );
 
   // -------------------------------------------------------------------------
@@ -391,14 +459,98 @@ module wgx_timing_zps
     end
     preload_product_r <= PRELOAD_PROD_W'(nu_r) * $signed({1'b0, i_step[STEP_TOP-1:STEP_DROP]});
     load_error_r <= LOAD_W'(((NU_USE_W + HALF_W)'(nu_r) * (NU_USE_W + HALF_W)'(elapsed_half_r)
-                             + ((NU_USE_W + HALF_W)'(second_error_r) <<< DRIFT_DROP))
+                             + ((NU_USE_W + HALF_W)'(residual_error_r) <<< DRIFT_DROP))
                             >>> (DRIFT_DROP + W_W - LOAD_W));
     load_product_r <= PHASE_PROD_W'(load_error_r) * $signed({1'b0, period_r});
   end
 
+  // -------------------------------------------------------------------------
+  // Early phase load
+  // -------------------------------------------------------------------------
+  // The phase n T-samples past the second window's centre is
+  // e2 + r (e2 - e1) = (1 + r) e2 - r e1, with r = n / zps_spacing. The gain
+  // 1 + r and the shift -r e1 are formed, also times the period, before the
+  // second error arrives, so a single multiply-add gives the load in samples
+  // and the load lands four cycles ahead of the exact one. The whole turns
+  // of T are taken off in the next cycle, so the early load moves the phase
+  // by at most half a T. The exact load then adds only what the early one
+  // left out, and the two end where a single exact load would. The shift in
+  // T carries half a turn, so its sum with the gain product rounds to whole
+  // turns by truncation.
+  assign early_half = HALF_W'({i_nco_index, 1'b0})
+                      + HALF_W'(EARLY_HALF_BLOCKS) * HALF_W'(block_count_r) + half_base_r;
+
   always_comb begin
-    o_load         = state_r == ZPS_LOAD;
-    o_load_late    = PHASE_W'(load_product_r) <<< LOAD_LIFT;
+    ratio_shifted = (RATIO_FULL_W'(ratio_product_r) << sp_lead_r) >> RATIO_DROP;
+    ratio_over    = ratio_shifted > RATIO_FULL_W'(RATIO_MAX);
+    ratio         = ratio_over ? RATIO_W'(RATIO_MAX) : RATIO_W'(ratio_shifted);
+  end
+
+  assign shift_product = SHIFT_PROD_W'(first_error_r) * $signed({1'b0, ratio_r});
+  assign early_round = EARLY_PROD_W'(second_high) * EARLY_PROD_W'(gain_r) + shift_half_r;
+  assign turns = TURNS_W'(early_round >>> EARLY_FRAC);
+  assign early_load = EARLY_LOAD_W'(second_high_dup) * EARLY_LOAD_W'(gain_t_r)
+                      + (EARLY_LOAD_W'(shift_t_r) <<< (EARLY_LOAD_FRAC - LOAD_W - PERIOD_FRAC));
+
+  always_ff @(posedge i_clk) begin
+    if (complete_r[1]) begin
+      if (early_half < 0) early_half_r <= '0;
+      else if (early_half > HALF_W'(SPAN_MAX)) early_half_r <= SPAN_W'(SPAN_MAX);
+      else early_half_r <= SPAN_W'(early_half);
+    end
+    ratio_product_r <= RATIO_PROD_W'(early_half_r) * RATIO_PROD_W'(ratio_recip_r);
+    ratio_r <= ratio;
+    ratio_over_r <= ratio_over;
+    gain_r <= GAIN_W'(ratio) + GAIN_W'(1 << RATIO_FRAC);
+    shift_r <= -LOAD_W'(shift_product >>> SHIFT_DROP);
+    shift_half_r <= (EARLY_PROD_W'(shift_r) <<< (EARLY_FRAC - LOAD_W))
+                    + EARLY_PROD_W'(1 << (EARLY_FRAC - 1));
+    gain_t_r <= GAIN_T_W'((GAIN_PROD_W'(gain_r) * GAIN_PROD_W'(period_signed))
+                          >>> (RATIO_FRAC + PERIOD_FRAC - GAIN_T_FRAC));
+    shift_t_r <= PHASE_PROD_W'(shift_r) * PHASE_PROD_W'(period_signed);
+    if (state_r == ZPS_MEASURE && angle_valid) begin
+      early_error_r <= W_W'(early_round >>> (EARLY_FRAC - W_W)) - W_W'(1 << (W_W - 1));
+      early_load_r  <= early_load;
+      turns_r       <= turns;
+    end
+    residual_error_r <= second_error_r - (early_used_r ? early_error_r : W_W'(0));
+  end
+
+  assign period_signed = {1'b0, period_r};
+  assign early_wrapped = WRAPPED_W'(early_load_r
+                                    - ((EARLY_LOAD_W'(turns_r) * EARLY_LOAD_W'(period_signed))
+                                       <<< (EARLY_LOAD_FRAC - PERIOD_FRAC)));
+
+  // The early load needs the first error before the shift is formed, which
+  // a spacing of a block or two would not give, r below 8, and a phase
+  // within two and a half turns. The exact load then applies the whole
+  // phase alone.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      ratio_stage_r <= '0;
+      early_ready_r <= 1'b0;
+      early_step_r  <= 1'b0;
+      early_used_r  <= 1'b0;
+    end else begin
+      ratio_stage_r <= {ratio_stage_r[EARLY_STAGES-2:0], complete_r[1]};
+      early_step_r  <= i_gate && state_r == ZPS_MEASURE && angle_valid && results_r != '0;
+      if (ratio_stage_r[EARLY_STAGES-1] && results_r != '0 && !ratio_over_r) begin
+        early_ready_r <= 1'b1;
+      end
+      if (early_step_r) early_used_r <= early_go;
+    end
+  end
+
+  assign early_go = early_ready_r && turns_r <= TURNS_W'(TURNS_MAX)
+                    && turns_r >= -TURNS_W'(TURNS_MAX);
+
+  always_comb begin
+    o_load = state_r == ZPS_LOAD || (early_step_r && early_go);
+    if (early_step_r) begin
+      o_load_late = PHASE_W'(early_wrapped) <<< (STEP_FRAC_W - EARLY_LOAD_FRAC);
+    end else begin
+      o_load_late = PHASE_W'(load_product_r) <<< LOAD_LIFT;
+    end
     o_preload      = state_r == ZPS_PRELOAD;
     o_preload_late = STEP_W'(preload_product_r >>> PRELOAD_DROP);
   end
@@ -411,5 +563,9 @@ module wgx_timing_zps
   assert property (@(posedge i_clk) disable iff (!i_rst_n) angle_valid |-> results_r < 2'd2);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load |-> i_gate);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_preload |=> !o_preload);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load |=> !o_load);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_used_r |-> early_ready_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    early_step_r |-> state_r == ZPS_NU_PRODUCT);
 
 endmodule

@@ -330,6 +330,8 @@ module tb;
   int    quarter_changes;
   int    quarter_hold;
   int    zps_done_index;
+  int    load_wait;
+  int    load_index[$];
   int    clamp_events;
   int    reset_leak;
   int    inject_cycle;
@@ -566,6 +568,13 @@ module tb;
         gates[g].rate, 100.0 * gates[g].freq_offset, gates[g].seed, gates[g].gaps, n, bits_in_gate,
         zps_done_index, slips, worst, worst_at, windows > 0 ? $sqrt(sum_sq / windows) : 0.0,
         windows);
+    if (load_index.size() != 0) begin
+      string line;
+      line = "";
+      foreach (load_index[i]) line = {line, $sformatf(" %0d", load_index[i])};
+      $display("loop %0.2f Gb/s %0.2f %%: zero-phase start loads move T-samples from%s on",
+               gates[g].rate, 100.0 * gates[g].freq_offset, line);
+    end
     rate_gates[rate_slot(gates[g].rate)]++;
     if (worst > rate_worst[rate_slot(gates[g].rate)]) rate_worst[rate_slot(gates[g].rate)] = worst;
     if (gates[g].gaps != 0) gap_gates++;
@@ -722,6 +731,12 @@ module tb;
       // Gate of the T-samples now leaving the NCO
       g = nco_gate;
 
+      // A zero-phase start load moves the T-instants that leave the NCO two
+      // cycles after it.
+      if (load_wait > 0) begin
+        load_wait--;
+        if (load_wait == 0) load_index.push_back(instants.size());
+      end
       if (dut.u_nco.o_valid) begin
         if (dut.u_nco.o_start) begin
           g = find_gate_started();
@@ -729,6 +744,7 @@ module tb;
           nco_block = gates[g].first_block;
           instants.delete();
           zps_done_index = 0;
+          load_index.delete();
           clamp_events   = 0;
         end else begin
           nco_block++;
@@ -740,6 +756,7 @@ module tb;
       end
       if (dut.u_nco.active && dut.u_nco.clamp) clamp_events++;
       if (dut.u_zps.o_busy) zps_done_index = instants.size();
+      if (dut.u_zps.o_load) load_wait = 2;
 
       // T-samples and the end of each gate
       if (tv_main.start) begin
