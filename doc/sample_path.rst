@@ -84,7 +84,7 @@ Sub-filter v_3    Q11.2, 14 bits          Saturated, as read by Horner
 Horner, stage 1   Q13.1, 15 bits          Truncated
 Horner, stage 2   Q13.2, 16 bits          Truncated
 Horner, stage 3   Integer, tsamp_t        Rounded, saturated
-MM lane error     23 bits                 y * yhat products
+MM lane product   23 bits                 y * yhat, two a lane
 Phase error probe lane sum / 256          Saturated to 16 bits
 ZPS error         Q0.16 of T              Wraps to -0.5 .. 0.5 T
 ZPS frequency nu  Q0.32 of T per T-sample Clamped to 2^-8
@@ -292,8 +292,9 @@ gate's target. The levels are sorted by odd-even transposition, two passes a
 cycle for eight cycles after the gate start, and the fifteen mid-points are
 the thresholds. The error of lane k is y(k-1) yhat(k) - y(k) yhat(k-1), with
 the previous block's last lane for lane 0 and no term for the first lane of a
-gate. The slicer stage negates the lane errors, so the loop filter sums
-them into -S and in the same cycle sets
+gate. The slicer stage negates the lane errors and hands over the two
+products of each lane, so the loop filter sums the sixteen products
+into -S and in the same cycle sets
 
   D = (-S * 2^(12 + r)) * 2^-kp
 
@@ -308,7 +309,8 @@ constant instead, and its wider loop at 1.92 to 2.3 Gb/s let the jitter
 alone pass 0.03 T. D is clipped to a quarter sample and the integrator to 2^-9 + 2^-12
 (0.22 %) of nco_step. Acquisition gains apply while the T-sample index is
 below acq_len, tracking gains after. The switch is registered, so it follows
-the index one cycle late.
+the index one cycle late. At low SNR both gains are doubled up to T-sample 1024 (see Loop
+Slips).
 
 ================================ ======
 Loop latency part                Cycles
@@ -644,58 +646,172 @@ Average, PR4       0 to 3         0.61 LSB       2.13 LSB
 Loop Slips
 ----------
 
-The top-level test ber_long runs 10^6 bits at 2.7 Gb/s, PW50/T = 2.5, EPR4
-and about 13 dB. With this design it makes 0.65 times the floating-point
-model's errors (700 against 1,085, SNR 13.31 dB against 13.03 dB), within
-the limit of 1.3, and one one-bit slip, so it still fails on SLIPS. The same
-test on the previous timing unit, run on the tree of that time, made 0.89
-times the model's errors with one slip in the same gate.
+The previous design slipped in two top-level tests. ber_long (10^6 bits at
+2.7 Gb/s, PW50/T = 2.5, EPR4, about 13 dB) made one one-bit slip about 800
+bits into its 37th gate, and snr_sweep_high slipped once in its 12 dB gate
+at 3.6 Gb/s. The zero-phase start of the ber_long gate had read a drift of
+7.5e-4 T per T-sample on a channel without frequency offset, about 2.5 times
+the rms noise of the drift at this SNR.
 
-The slip follows the zero-phase start of the 37th gate. Its two windows read
-a drift of 7.5e-4 T per T-sample on a channel without frequency offset,
-about 2.5 times the rms noise of the drift at this SNR. The integrator is
-preloaded with that error, and the tracking loop, whose integral path is
-slow, holds a phase error of a tenth of a T or more until it has learned it.
-Decision errors at 13 dB then take the loop over half a T about 800 bits
-into the gate. Slips in the unit test at low SNR show the same pattern. Each
-gate that slipped had a drift error of 5e-4 to 8e-4 T per T-sample, and the
-slips came 800 to 3,300 T into the gate.
+The MM error is formed from the slicer decisions. A wrong decision takes up
+part of the timing error, so the detector gain falls with the SNR and with
+the phase error. The table gives the mean and rms of one lane error against
+a fixed sampling offset, in the floating-point model of the unit test's
+channel, stand-in equalizer and slicer at 2.7 Gb/s and PW50/T = 2.5 (gen.py
+--scurve, 20,000 bits). The sign is that of o_mm, negative for late
+T-instants.
 
-The following changes were measured in the unit test with the stand-in
-equalizer at 2.7 Gb/s, PW50/T = 2.5 and 10 dB, on 30 gates of 16,000 bits.
-None of them removes the slips, and the tracking gains were left as they
-are.
+=========== ====================== ======================================
+Offset      Without noise          13 dB
+=========== ====================== ======================================
+0.05 T      -1,732                 -1,123, rms 5,292, 2.9 % wrong
+0.10 T      -3,461                 -1,885, rms 5,771, 4.8 % wrong
+0.15 T      -5,178                 -2,180, rms 6,407, 8.4 % wrong
+0.20 T      -4,427, 4.1 % wrong    -1,820, rms 7,034, 13.5 % wrong
+0.25 T      -3,227, 10.4 % wrong   -1,093, rms 7,256, 19.9 % wrong
+0.30 T      -233, 23.0 % wrong     -392, rms 7,158, 27.1 % wrong
+0.35 T      172                    75
+0.40 T      277                    366
+0.50 T      31                     80
+=========== ====================== ======================================
 
-================================== =========================================
-Change                             Gates with slips of 30
-================================== =========================================
-None (kp_trk 6, ki_trk 16)         3
-acq_len 768                        3
-acq_len 2048                       9
-ki_trk 15                          4
-================================== =========================================
+At 13 dB the gain near lock is about 0.6 of its value without noise, and the
+largest restoring error is 2,180 against 5,178. Beyond 0.3 T the decisions
+break down even without noise and the error pushes towards 0.5 T, so a phase
+error that passes about 0.3 T ends in a slip. The proportional path holds a
+drift only up to its largest correction. At 2.7 Gb/s with kp_trk 6 that is
+7.3e-4 T per T-sample at 13 dB, against 1.7e-3 without noise. The drift that
+ber_long's gate started with lies just beyond it, so the phase slid past the
+peak before the integrator had taken the drift up. The unit test's phase
+trace shows the same in the slipping gates whose traces were read, five at
+10 dB and one at 12 dB. The phase left the load with a drift and followed
+it away from lock, and in three of them the loop never locked again.
 
-At 11 dB on 20 gates, kp_trk 7 with ki_trk 18 or 16 and kp_trk 8 with
-ki_trk 18 slipped in 1 to 5 gates, against none for kp_trk 6 and ki_trk 16,
-so a narrower tracking loop does not help either. On the same 20 gates at
-11 dB the eight-tap design slipped in one gate where the present design did
-not. A lower drift noise needs longer windows, which the residual phase
-target at 3.6 Gb/s does not allow at the reset values. The host can program
-longer windows for slow rates or low SNR.
+Slip Runs
+~~~~~~~~~
 
-A limit or weight on the drift estimate does not remove such a slip. The
-preload is already clipped to 0.22 % of nco_step, and 7.5e-4 T per T-sample
-lies well inside the 0.2 % that the specification allows. A weight below one
-or a dead zone would leave part of every real offset to the slow integral
-path. A weight of 3/4, for example, leaves 5e-4 T per T-sample at 0.2 %,
-which grows to about 0.1 T over the 200 T that the loop needs to take it
-up, far beyond the residual phase limit. The drift noise falls only with
-longer or further spaced windows, for which the reset values leave no room
-at 3.6 Gb/s (see Residual Phase). None of these changes was made.
+The unit test timing_loop has options for slip runs, which the test suite
+does not use. gen.py --slips=SNR,GATES[,SEED[,RATE]] writes gates of 16,000
+data bits at PW50/T = 2.5 and 2.7 Gb/s unless RATE is given, with the noise
+set for the SNR of the stand-in equalizer at the ideal T-instants. The
+testbench option +drift_error=E adds E T per T-sample to the preload of the
+zero-phase start, with the sign alternating from gate to gate, which stands
+for a drift estimate that noise has put E off. +phase prints the phase of
+each gate in groups of 64 T. Such a run fails the checks of the test that
+its stimulus leaves out, and only its loop lines count.
 
-The top-level test snr_sweep_high also slips once, in its 12 dB gate at
-3.6 Gb/s, and reads 11.26 dB against the model's 12.11 dB there, with
-15,708 bits against 15,707. Its slip was not traced.
+The changes below were measured and not kept. At 10 dB on 30 gates, where
+the previous design slipped in 5, they gave the counts of the table.
+
+========================================== =================================
+Change                                     Gates with slips of 30, 10 dB
+========================================== =================================
+No error from lanes within 1/16 of the     5, 6 and 12
+level spacing of a threshold, 1/8 and 1/4
+Lane error clipped to 8,192 or 16,384      5 and 5
+ki_trk 14, 15 or 17                        30, 8 and 6
+kp_trk 5 with ki_trk 15, 16 or 17          10, 7 and 7
+========================================== =================================
+
+The lanes near a threshold are those on transitions, which carry most of the
+timing information, so gating them lowers the gain as much as the noise.
+
+With a drift error of 7.5e-4 T per T-sample at 13 dB, on 60 gates, the
+previous design slipped in 8. kp_trk 5 for the whole gate slipped in 1, but
+raised the rms of the 16 T group means in the other gates from 0.030 T to
+0.054 T, and ki_trk 15 slipped in 3. kp 5 and ki 15 up to T-sample 1024,
+set through the acquisition gains, slipped in 1 with an rms of 0.029 T. The
+wider gains are needed only while the drift left by the zero-phase start is
+taken up. At high SNR they would ring, because the detector has its full
+gain there (kp_acq 5 up to T-sample 512 put 12 of 43 gates above 0.03 T in
+the residual phase runs).
+
+Low-SNR Gear
+~~~~~~~~~~~~
+
+The design therefore doubles both loop gains at low SNR in the first part of
+the gate. The slicer stage marks a lane as wide when its slicer error
+exceeds half the smallest nonzero tap magnitude of the target, which is a
+quarter of the level spacing for PR4, EPR4 and the custom target 32, 96,
+-96, -32. Only the first four lanes of each block are looked at. A score of
+8 bits climbs by 32 for each wide lane and falls by 4 for every lane, so it
+fills while more than one lane in eight is wide. For EPR4 at the default
+target gain that is below about 15.5 dB. The score is held at zero while
+the loop does not track, during the zero-phase start and its twelve blank
+cycles. While the score is at 128 or more and the T-sample
+index is below 1024, the loop filter lowers kp and ki by one, and the gain
+switch follows a cycle late. An all-zero target never turns the gear on,
+and kp or ki of 0 is not lowered.
+
+At 13 dB and 2.7 Gb/s the gear is on for 89 to 125 cycles per gate. It
+stays off in every gate of timing_loop, which prints the count for each
+gate.
+
+The table compares the slip runs of the previous design and this one. The
+10 dB row sums three seeds.
+
+=================================== ======= ============== ================
+Run                                 Gates   Previous       Low-SNR gear
+=================================== ======= ============== ================
+2.7 Gb/s, 10 dB                     90      13             9
+2.7 Gb/s, 10.5 dB                   40      1              1
+2.7 Gb/s, 11 dB                     60      0              1
+2.7 Gb/s, 12 dB                     60      1              0
+2.7 Gb/s, 13 dB                     60      0              0
+2.7 Gb/s, 12 dB, drift 7.5e-4       60      16             4
+2.7 Gb/s, 13 dB, drift 7.5e-4       60      8              2
+2.7 Gb/s, 13 dB, drift 1e-3         60      18             3
+2.7 Gb/s, 15 dB                     40      0              0
+3.6 Gb/s, 12 dB                     40      2              0
+3.6 Gb/s, 12 dB, drift 7.5e-4       40      28             15
+3.6 Gb/s, 15 dB                     40      1              0
+=================================== ======= ============== ================
+
+In gates without a slip, the rms of the group means rose from 0.026 T to
+0.028 T at 2.7 Gb/s and 13 dB, and from 0.021 T to 0.022 T at 15 dB, where
+the score wanders and the gear is on for a median of 63 cycles. At 3.6 Gb/s
+it fell from 0.030 T to 0.028 T at 12 dB and rose from 0.019 T to 0.020 T
+at 15 dB. The one new slip at 11 dB came in a gate that the zero-phase
+start had left 0.1 T off. The doubled gains overshot to -0.09 T, and the
+integrator came out of the swing with a drift of about 9e-4 T per T-sample,
+which carried the phase over the slip point near T-sample 1060. Ending the
+doubled integral gain at T-sample 512 or 768 kept that slip and slipped in
+23 or 16 gates of the 3.6 Gb/s run with a drift error, so both gains end
+at T-sample 1024.
+
+With the gear the top-level tests make no slip. Both simulators gave the
+figures of the table.
+
+================= ================================ ================================
+Test              This design                      Model
+================= ================================ ================================
+ber_long          646 errors, 13.32 dB, no slip    1,085 errors, 13.03 dB
+ber_short         58 errors, 13.31 dB              91 errors, 13.03 dB
+snr_sweep_high    12.01 dB in the 12 dB gate       12.11 dB
+================= ================================ ================================
+
+ber_long counts 0.60 times the model's errors against the limit of 1.3, and
+snr_sweep_high reads 0.10 dB below the model against the limit of 0.3 dB,
+where the previous design read 11.26 dB after its slip.
+
+The MM stage holds each lane's sample and decision twice, once for the
+lane's own product and once for the next lane's, so that no operand drives
+both multiplies. The second copy of the sample is negated and the second
+copy of the decision is cleared between blocks, which keeps synthesis from
+merging them. The two products of a lane leave the stage separately, and
+the loop filter adds all sixteen in its lane sum, so the carry of their sum
+moves into a stage that had slack to spare. The arithmetic is unchanged,
+and the loop latency stays at twelve cycles. In the whole instance the path
+from the sample registers to o_mm had missed 480 MHz by 7.5 ps. In a
+synthesis of the whole instance with this design, no endpoint of the TED
+had less than +123.7 ps and D had +135.4 ps. The unit alone met the clock
+with +36.3 ps, and its MM paths with +144.9 ps.
+
+Slips remain at 10 dB, in about one gate in ten, and with drift errors of
+1e-3 T per T-sample at 13 dB or 7.5e-4 at 3.6 Gb/s and 12 dB. Near the
+threshold of about 15.5 dB the score wanders, and the gear may switch on and
+off within the first 1024 T-samples. The end of the gear is fixed in the
+design and has no register.
 
 Synthesis
 ---------

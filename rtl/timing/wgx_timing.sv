@@ -35,6 +35,7 @@ module wgx_timing
   localparam int OFFS_DROP = 14;
   localparam int BLANK = 12;
   localparam int BLANK_W = 4;
+  localparam int GEAR_END = 1024;
 
   // Periods of at least sqrt(2) samples double the proportional gain and
   // quadruple the integral gain. This holds the loop bandwidth per T-sample,
@@ -453,9 +454,11 @@ module wgx_timing
   // -------------------------------------------------------------------------
   // Timing error
   // -------------------------------------------------------------------------
-  logic                       ted_ready;
-  logic                       ted_valid;
-  logic [LANES-1:0][MM_W-1:0] ted_mm;
+  logic                            ted_ready;
+  logic                            ted_valid;
+  logic [LANES-1:0][1:0][MM_W-1:0] ted_mm;
+  logic                            ted_noisy;
+  logic                            loop_on;
 
   wgx_timing_ted #(
       .MM_W(MM_W)
@@ -465,16 +468,18 @@ module wgx_timing
       .i_start (nco_start),
       .i_target(target_r),
       .i_y     (i_ted),
+      .i_track (loop_on),
       .o_ready (ted_ready),
       .o_valid (ted_valid),
-      .o_mm    (ted_mm)
+      .o_mm    (ted_mm),
+      .o_noisy (ted_noisy)
   );
 
   // -------------------------------------------------------------------------
   // Loop filter
   // -------------------------------------------------------------------------
-  logic                      loop_on;
   logic                      acquiring_r;
+  logic                      gear_r;
   logic                      rate_shift_r;
   logic        [BLANK_W-1:0] blank_r;
   logic        [        4:0] kp;
@@ -528,6 +533,16 @@ module wgx_timing
   assign kp = acquiring_r ? kp_acq_r : kp_trk_r;
   assign ki = acquiring_r ? ki_acq_r : ki_trk_r;
 
+  // Low-SNR gear. Wrong decisions take up part of the timing error, which
+  // at 12 to 13 dB halves the detector gain and with it the drift the loop
+  // can hold. Until T-sample GEAR_END both gains are doubled while the
+  // slicer reports noisy decisions, so that the drift error left by the
+  // zero-phase start is taken up before the phase reaches the slip point.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) gear_r <= 1'b0;
+    else gear_r <= ted_noisy && nco_open && nco_index_next < INDEX_W'(GEAR_END);
+  end
+
   // Both gains scale by 2^(LOOP_SHIFT + r) and 2^(LOOP_SHIFT + 2r) before
   // the right shift by kp or ki. The rate shift is folded into one right
   // shift amount a cycle ahead, so each path has a single shifter.
@@ -536,16 +551,18 @@ module wgx_timing
       prop_shift_r  <= '0;
       integ_shift_r <= '0;
     end else begin
-      prop_shift_r  <= SHIFT_W'(kp) + SHIFT_W'(RATE_SHIFT) - SHIFT_W'(rate_shift_r);
-      integ_shift_r <= SHIFT_W'(ki) + SHIFT_W'(2 * RATE_SHIFT) - SHIFT_W'({rate_shift_r, 1'b0});
+      prop_shift_r <= SHIFT_W'(kp) + SHIFT_W'(RATE_SHIFT) - SHIFT_W'(rate_shift_r)
+                      - SHIFT_W'(gear_r && kp != '0);
+      integ_shift_r <= SHIFT_W'(ki) + SHIFT_W'(2 * RATE_SHIFT) - SHIFT_W'({rate_shift_r, 1'b0})
+                       - SHIFT_W'(gear_r && ki != '0);
     end
   end
 
-  // Lane sum
+  // Lane sum, two products a lane
   always_comb begin
     lane_sum = '0;
     for (int k = 0; k < LANES; k++) begin
-      lane_sum = lane_sum + SUM_W'($signed(ted_mm[k]));
+      lane_sum = lane_sum + SUM_W'($signed(ted_mm[k][0])) + SUM_W'($signed(ted_mm[k][1]));
     end
   end
 

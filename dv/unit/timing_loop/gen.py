@@ -3,11 +3,22 @@
 # gen.py  Readback stimulus and stand-in equalizer for timing_loop
 # ---------------------------------------------------------------------------
 #
-# python3 dv/unit/timing_loop/gen.py BUILD_DIR [--long]
+# python3 dv/unit/timing_loop/gen.py BUILD_DIR [--long] [--seeds=A,B]
+#                                   [--slips=SNR_DB,GATES[,SEED[,RATE]]]
+#                                   [--scurve=SNR_DB]
+#
+# --slips writes only gates for a count of loop slips at low SNR: 2.7 Gb/s
+# unless RATE is given, PW50/T 2.5, EPR4 and 16,000 data bits each. The SNR
+# is that of the stand-in equalizer at the ideal T-instants. The testbench
+# prints one loop line per gate and then fails on the checks this stimulus
+# leaves out. --scurve prints the mean and spread of one MM lane error against
+# a fixed sampling offset for the same channel, equalizer and slicer, in
+# floating point, and writes no stimulus.
 #
 # Writes BUILD_DIR/stream.hex (one line per cycle), gates.txt (one line per
 # gate) and bits.hex (written NRZ bits of every gate).
 
+import itertools
 import sys
 from pathlib import Path
 
@@ -85,6 +96,17 @@ def sampling_shift(target):
         return 0.0
     centre = (np.arange(len(h)) * h).sum() / h.sum()
     return float((centre - 0.5) % 1.0)
+
+
+def equalized_noise_gain(taps, period):
+    """Noise power at the stand-in equalizer output per unit ADC noise power.
+
+    White ADC noise taken at T-spaced instants by an ideal interpolator has
+    the correlation sinc(m T) at a lag of m T-samples.
+    """
+    c = np.asarray(taps, dtype=np.float64) / 256.0
+    lags = np.subtract.outer(np.arange(len(c)), np.arange(len(c))) * period
+    return float(c @ np.sinc(lags) @ c)
 
 
 def design_equalizer(rng, period, target):
@@ -204,6 +226,93 @@ def default_settings(**changes):
     return settings
 
 
+def slip_run(snr_db, gates, seed, rate):
+    """Gates at PW50/T 2.5 and snr_db for a count of loop slips."""
+    global PW50_BITS
+    PW50_BITS = 2.5
+    rng = np.random.default_rng(seed)
+    taps, delay, mse = design_equalizer(rng, SAMPLE_RATE_GSPS / rate, TARGETS["epr4"])
+    signal_power = float(np.sum(np.square(TARGETS["epr4"])))
+    noise_power = signal_power / 10.0 ** (snr_db / 10.0) - mse
+    if noise_power <= 0.0:
+        raise SystemExit(f"{snr_db} dB lies above the equalizer's noise-free SNR")
+    noise = float(np.sqrt(noise_power / equalized_noise_gain(taps, SAMPLE_RATE_GSPS / rate)))
+    print(f"slips: {snr_db:.1f} dB, ADC noise {noise:.2f} rms, equalizer mse {mse:.1f}, "
+          f"delay {delay}, taps {[int(v) for v in taps]}")
+    stream = Stream()
+    stream.idle(40)
+    for _ in range(gates):
+        stream.gate(rng, rate, 0.0, 16000, MODE_LOOP, default_settings(), noise=noise, seed=seed)
+    stream.idle(60)
+    return stream, {"epr4": taps}
+
+
+def scurve(snr_db, bits=20000, seed=SEED):
+    """MM lane error of the EPR4 slicer decisions against a fixed offset in T."""
+    global PW50_BITS
+    PW50_BITS = 2.5
+    period = SAMPLE_RATE_GSPS / 2.7
+    rng = np.random.default_rng(seed)
+    taps, delay, mse = design_equalizer(rng, period, TARGETS["epr4"])
+    noise_power = float(np.sum(np.square(TARGETS["epr4"]))) / 10.0 ** (snr_db / 10.0) - mse
+    noise = float(np.sqrt(max(noise_power, 0.0) / equalized_noise_gain(taps, period)))
+    nrz = 2.0 * rng.integers(0, 2, bits) - 1.0
+    step = np.zeros(bits)
+    step[1:] = (nrz[1:] - nrz[:-1]) / 2.0
+    where = np.nonzero(step)[0]
+    white = rng.normal(0.0, noise, int(bits * period) + 64)
+    signs = np.array(list(itertools.product((-1.0, 1.0), repeat=len(TARGETS["epr4"]))))
+    levels = np.unique(signs @ np.array(TARGETS["epr4"], dtype=np.float64))
+    print(f"MM lane error at {snr_db:.1f} dB against the sampling offset")
+    for offset in np.arange(0.0, 0.51, 0.05):
+        instants = (np.arange(bits) + sampling_shift(TARGETS["epr4"]) + offset) * period + 32.0
+        x = np.zeros(bits)
+        for first in range(0, len(where), 1024):
+            part = where[first:first + 1024]
+            x += (AMPLITUDE * step[part][:, None] * lorentzian(
+                instants[None, :] - (32.0 + (part[:, None] - 0.5) * period),
+                PW50_BITS * period)).sum(axis=0)
+        base = np.floor(instants).astype(int)
+        for m in range(-15, 17):
+            x += white[np.clip(base + m, 0, len(white) - 1)] * np.sinc(instants - (base + m))
+        y = np.clip(np.rint(np.convolve(x, taps / 256.0)[:bits]), -512, 511)
+        yhat = levels[np.argmin(np.abs(y[:, None] - levels[None, :]), axis=1)]
+        error = (y[1:] * yhat[:-1] - y[:-1] * yhat[1:])[100:]
+        written = np.convolve(nrz, TARGETS["epr4"])[:bits]
+        wrong = np.mean(yhat[100:] != written[100 - delay:bits - delay])
+        print(f"offset {offset:.2f} T: mean {error.mean():8.0f}, rms {error.std():6.0f}, "
+              f"wrong decisions {wrong:.3f}")
+
+
+def write_files(build, stream, code):
+    with open(build / "stream.hex", "w") as out:
+        for valid, gate, start, lanes in stream.lines:
+            flags = valid | (gate << 1) | (start << 2)
+            word = 0
+            for k, v in enumerate(lanes):
+                word |= (int(v) & 0x3FF) << (10 * k)
+            out.write(f"{flags:x}{word:020x}\n")
+    with open(build / "bits.hex", "w") as out:
+        for bits in stream.bits:
+            out.write("\n".join(str(int(b)) for b in bits))
+            out.write("\n")
+    with open(build / "gates.txt", "w") as out:
+        out.write(f"{len(stream.lines)} {len(stream.gates)}\n")
+        for g in stream.gates:
+            out.write(" ".join(str(v) for v in (
+                g["first"], g["last"], g["mode"], g["step"], g["kp_acq"], g["ki_acq"],
+                g["kp_trk"], g["ki_trk"], g["acq_len"], g["zps_enable"], g["zps_start"],
+                g["zps_len"], g["zps_spacing"], g["quarter"], g["phase_offset"] & 0xFFFF,
+                f"{g['period']:.12f}", f"{g['start_phase']:.9f}", g["bit_offset"],
+                g["nbits"], f"{g['amplitude']:.3f}", f"{g['pw50']:.9f}",
+                f"{g['rate']:.2f}", f"{g['freq_offset']:.4f}", LEAD_BITS,
+                g["first_block"], g["last_block"], g["seed"], int(g["gaps"] > 0)))
+                + " " + " ".join(str(int(v)) for v in code[g["target"]])
+                + " " + " ".join(str(int(v)) for v in TARGETS[g["target"]])
+                + f" {sampling_shift(TARGETS[g['target']]):.6f} {g['preamble_bits']}\n")
+    print(f"{len(stream.lines)} cycles, {stream.blocks} with samples, {len(stream.gates)} gates")
+
+
 def main():
     build = Path(sys.argv[1])
     long_run = "--long" in sys.argv[2:]
@@ -212,6 +321,16 @@ def main():
         if word.startswith("--seeds="):
             seeds = tuple(int(v) for v in word.split("=", 1)[1].split(","))
     build.mkdir(parents=True, exist_ok=True)
+    for word in sys.argv[2:]:
+        if word.startswith("--scurve="):
+            scurve(float(word.split("=", 1)[1]))
+            return
+        if word.startswith("--slips="):
+            values = word.split("=", 1)[1].split(",")
+            seed = int(values[2]) if len(values) > 2 else SEED
+            rate = float(values[3]) if len(values) > 3 else 2.7
+            write_files(build, *slip_run(float(values[0]), int(values[1]), seed, rate))
+            return
     rng = np.random.default_rng(SEED)
     data_bits = 30000 if long_run else 2500
 
@@ -276,32 +395,7 @@ def main():
         print(f"{name} equalizer delay {delay} mse {mse:.1f} taps {[int(v) for v in code[name]]}"
               f" at {sampling_shift(taps):.2f} T after the bit centres")
 
-    with open(build / "stream.hex", "w") as out:
-        for valid, gate, start, lanes in stream.lines:
-            flags = valid | (gate << 1) | (start << 2)
-            word = 0
-            for k, v in enumerate(lanes):
-                word |= (int(v) & 0x3FF) << (10 * k)
-            out.write(f"{flags:x}{word:020x}\n")
-    with open(build / "bits.hex", "w") as out:
-        for bits in stream.bits:
-            out.write("\n".join(str(int(b)) for b in bits))
-            out.write("\n")
-    with open(build / "gates.txt", "w") as out:
-        out.write(f"{len(stream.lines)} {len(stream.gates)}\n")
-        for g in stream.gates:
-            out.write(" ".join(str(v) for v in (
-                g["first"], g["last"], g["mode"], g["step"], g["kp_acq"], g["ki_acq"],
-                g["kp_trk"], g["ki_trk"], g["acq_len"], g["zps_enable"], g["zps_start"],
-                g["zps_len"], g["zps_spacing"], g["quarter"], g["phase_offset"] & 0xFFFF,
-                f"{g['period']:.12f}", f"{g['start_phase']:.9f}", g["bit_offset"],
-                g["nbits"], f"{g['amplitude']:.3f}", f"{g['pw50']:.9f}",
-                f"{g['rate']:.2f}", f"{g['freq_offset']:.4f}", LEAD_BITS,
-                g["first_block"], g["last_block"], g["seed"], int(g["gaps"] > 0)))
-                + " " + " ".join(str(int(v)) for v in code[g["target"]])
-                + " " + " ".join(str(int(v)) for v in TARGETS[g["target"]])
-                + f" {sampling_shift(TARGETS[g['target']]):.6f} {g['preamble_bits']}\n")
-    print(f"{len(stream.lines)} cycles, {stream.blocks} with samples, {len(stream.gates)} gates")
+    write_files(build, stream, code)
 
 
 if __name__ == "__main__":

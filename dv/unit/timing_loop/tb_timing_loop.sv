@@ -333,6 +333,7 @@ module tb;
   int    load_wait;
   int    load_index[$];
   int    clamp_events;
+  int    gear_cycles;
   int    reset_leak;
   int    inject_cycle;
   int    latency_seen;
@@ -563,6 +564,20 @@ module tb;
       end
       $display("trace %0.2f Gb/s %0.2f %%:%s", gates[g].rate, 100.0 * gates[g].freq_offset, line);
     end
+    // Phase of the whole gate in groups of 64 T, printed with +phase for the
+    // slip runs of gen.py --slips. A slip shows as a step of one T.
+    if ($test$plusargs("phase")) begin
+      for (int k = 0; k + 64 <= n; k += 64) begin
+        real mean;
+        mean = 0.0;
+        for (int i = 0; i < 64; i++) begin
+          mean += truth_position(g, instants[k+i]) - real'(k + i);
+        end
+        $display("phase %0d %0d %0.4f", g, k, mean / 64.0);
+      end
+    end
+    $display("gear %0.2f Gb/s %0.2f %%: low-SNR gear on for %0d cycles", gates[g].rate,
+             100.0 * gates[g].freq_offset, gear_cycles);
     $display(
         "loop %0.2f Gb/s %0.2f %% seed %0d gaps %0d: %0d T-samples for %0d bits, ZPS done at T %0d, %0d slips after it, residual phase max %0.4f T (at T %0d) rms %0.4f T over %0d windows",
         gates[g].rate, 100.0 * gates[g].freq_offset, gates[g].seed, gates[g].gaps, n, bits_in_gate,
@@ -746,6 +761,7 @@ module tb;
           zps_done_index = 0;
           load_index.delete();
           clamp_events   = 0;
+          gear_cycles    = 0;
         end else begin
           nco_block++;
         end
@@ -755,6 +771,7 @@ module tb;
         end
       end
       if (dut.u_nco.active && dut.u_nco.clamp) clamp_events++;
+      if (dut.gear_r) gear_cycles++;
       if (dut.u_zps.o_busy) zps_done_index = instants.size();
       if (dut.u_zps.o_load) load_wait = 2;
 
@@ -779,6 +796,7 @@ module tb;
       ted_twin = chain[1].line[0];
 
       latency_step();
+      drift_step();
       reset_step();
       cycle++;
       if (line_index >= lines && cycle > lines + 40) finish_test();
@@ -852,6 +870,34 @@ module tb;
     if (inject_cycle >= 0 && cycle > inject_cycle + 40) begin
       latency_done = 1'b1;
       fail("injected step never reached the loop filter");
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Drift error of the zero-phase start, for slip runs
+  // -------------------------------------------------------------------------
+  // +drift_error=E adds E T per T-sample to the preload of the main copy,
+  // with the sign alternating from gate to gate, as a drift estimate that
+  // noise has put E off.
+  real drift_error;
+  bit  drift_forced;
+  initial begin
+    drift_forced = 1'b0;
+    if (!$value$plusargs("drift_error=%f", drift_error)) drift_error = 0.0;
+  end
+
+  task automatic drift_step();
+    logic signed [STEP_W-1:0] preload;
+    real                      delta;
+    if (drift_forced) begin
+      release dut.zps_preload_late;
+      drift_forced = 1'b0;
+    end
+    if (drift_error != 0.0 && dut.zps_preload) begin
+      delta   = drift_error * real'(gates[nco_gate].step) * (nco_gate % 2 == 0 ? 1.0 : -1.0);
+      preload = dut.zps_preload_late + STEP_W'($rtoi(delta));
+      force dut.zps_preload_late = preload;
+      drift_forced = 1'b1;
     end
   endtask
 
