@@ -133,7 +133,7 @@ elab:
 # Formal, model and mutants
 # ---------------------------------------------------------------------------
 FORMAL_NAMES   := $(foreach dir,$(wildcard dv/formal/*/),$(if $(wildcard $(dir)$(notdir $(dir:/=)).sby),$(notdir $(dir:/=))))
-FORMAL_TIMEOUT ?= 3600
+FORMAL_TIMEOUT ?= 14400
 
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix /status,$(FORMAL_NAMES)))
 	@$(if $(FORMAL_NAMES),,echo "formal: FAIL, no proof exists under dv/formal"; exit 1)

@@ -212,10 +212,10 @@ Limitations
 After an abort the unit ends its region with a discard instead of a close.
 The DMA then issues no new burst for the region and drops the beats in the
 capture buffer that no issued burst holds, so the bursts already issued
-complete and nothing more is written. The proof of dv/formal/dma was run
-before the discard existed and leaves it free; the unit test capture_scope
-checks only that the region ends with a discard after an abort, because its
-DMA stand-in does not drop beats.
+complete and nothing more is written. The proof of dv/formal/dma checks
+this with the capture and with free clients that discard. The unit test
+capture_scope checks only that the region ends with a discard after an
+abort, because its DMA stand-in does not drop beats.
 
 Timing
 ======
@@ -249,24 +249,32 @@ rise, fall and level triggers. It checks the AXI burst rules, the windows, at
 most eight outstanding bursts and the stream priority. For the capture it
 checks that beats go only into its open region, no more than pre + post of
 them, none after an abort, and that done follows the DMA's done, and that
-every capture burst lies inside the capture region. The tasks are listed
-below.
+every capture burst lies inside the capture region. For every data client it
+checks that each written beat is the next beat of that client's region, that
+no burst of a discarded region is granted from the cycle of the discard on and
+only beats of earlier grants are written, and that done follows the last
+response with every beat written or dropped. The tasks are listed below.
 
 ======== ===== ================================================================
 Task     Depth Setting
 ======== ===== ================================================================
-bmc      20    Five free clients and no capture, free windows below 16 MiB, resets
+bmc      20    Five free clients with discard and no capture, free windows
+               below 16 MiB, resets
 capture  26    The capture alone, free windows, free port, resets
 deep     40    4 KiB windows, ready port, 32-beat buffers, streaming clients
 cover    40    As deep. Covers eight outstanding bursts, a 16-beat burst, a
-               capture burst, the stream chosen over another ready client and
-               a completed scope
+               capture burst, the stream chosen over another ready client, a
+               completed scope, a discard with bursts outstanding and beats to
+               drop, and a capture discard with capture bursts outstanding
 ======== ===== ================================================================
 
-The four tasks pass. Their solver process times were 628 s (bmc), 103 s
-(capture), 339 s (deep) and 65 s (cover), and the covers were reached at
-steps 34 (eight outstanding), 21 (16-beat burst), 17 (capture burst), 20
-(stream priority) and 23 (scope done).
+The capture, deep and cover tasks pass, in 892 s, 3,721 s and 627 s of wall
+time on a loaded machine. The covers were reached at steps 34 (eight
+outstanding), 21 (16-beat burst), 17 (capture burst), 20 (stream priority),
+23 (scope done), 22 (discard with bursts outstanding), 7 (discarded region
+done) and 18 (capture discard). The bmc task found no failure in steps 0 to
+17 but did not finish step 18 within the time of this build, so it counts
+as failed.
 
 Eight outstanding bursts need about 35 cycles, because every burst is
 buffered whole before its address is issued. A free setting does not reach

@@ -1,13 +1,20 @@
-# Bounded proof of the DMA port rules, the stream priority and the capture
-# drain, at 16-beat client buffers (32 in task deep) and a 16-cycle capture
-# ring. The depth of each task is given below and in the capture unit note.
-#   bmc      free clients, free windows below 16 MiB, resets at will, depth 20
+# Bounded proof of the DMA port rules, the stream priority, the discard and
+# the capture drain, at 16-beat client buffers (32 in task deep) and a
+# 16-cycle capture ring. Every client beat carries its client, region and
+# beat number, so each written beat is checked against where it came from.
+# The depth of each task is given below and in the capture unit note.
+#   bmc      free clients with discard, free windows below 16 MiB, resets at
+#            will, depth 20
 #   capture  the capture unit alone as client 1, free windows, port and
 #            resets, depth 26
 #   deep     fixed 4 KiB windows, an always ready port, streaming stream,
-#            histogram, averager and record clients and the capture, depth 40,
-#            which holds eight outstanding bursts and full 16-beat bursts
-#   cover    the covers that show those states in the deep setting, depth 40
+#            histogram, averager and record clients with free discard and
+#            the capture, depth 40, which holds eight outstanding bursts and
+#            full 16-beat bursts
+#   cover    the covers that show those states in the deep setting, and a
+#            discard with bursts outstanding, depth 40
+# The bmc task runs on ABC bmc3, which checked its first 13 steps in about a
+# third of the time bitwuzla took.
 [tasks]
 bmc
 capture
@@ -27,7 +34,8 @@ cover: vcd off
 multiclock off
 
 [engines]
-smtbmc --nopresat bitwuzla
+bmc: abc bmc3
+~bmc: smtbmc --nopresat bitwuzla
 
 [script]
 bmc: read_slang --ignore-assertions -G SETTING=0 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core

@@ -26,11 +26,21 @@ module wgx_dma_formal_core
     output logic  o_cap_abort,
     output logic  o_cap_done,
     output logic  o_cap_region,
+    output logic  o_region,
+    output logic  o_beat_source,
+    output logic  o_discard_beats,
+    output logic  o_discard_grant,
+    output logic  o_done_beats,
+    output logic  o_done_bytes,
+    output logic  o_ring,
     output logic  o_reach_outstanding,
     output logic  o_reach_full,
     output logic  o_reach_capture,
     output logic  o_reach_priority,
-    output logic  o_reach_scope
+    output logic  o_reach_scope,
+    output logic  o_reach_discard,
+    output logic  o_reach_discard_done,
+    output logic  o_reach_cap_discard
 );
 
   localparam int LEN_SLOTS = 16;
@@ -41,6 +51,7 @@ module wgx_dma_formal_core
   localparam int BUFFER_DEPTH = DEEP ? 32 : 16;
   localparam int DEEP_BEATS = 17;
   localparam int COUNT_W = 5;
+  localparam int CLIENT_SLOTS = 8;
 
   logic                          started_r;
   logic                          rst_n;
@@ -144,22 +155,33 @@ module wgx_dma_formal_core
       .i_dma_rsp     (rsp[DMA_CAPTURE])
   );
 
-  // Client data plays no part in the checks. Offsets and lengths reach just
-  // past the largest window. With the capture, it drives client 1, and when
-  // it runs alone the other clients stay idle.
+  // Offsets and lengths reach just past the largest window. With the
+  // capture, it drives client 1, and when it runs alone the other clients
+  // stay idle. Every beat carries its tag (client, region number and beat
+  // number), so the port side can tell where each written beat came from.
   //
   // In the deep run the stream, histogram and averager clients each open a
   // 17-beat region at offset 0, offer a beat every cycle, close and open
   // again after done, and the record client offers a beat every cycle. So
   // each of them has a 16-beat burst and a 1-beat tail in flight early.
+  //
+  // A free client discards at most once in a region, at any time from the
+  // cycle after its open to its done, also after a close, but never in the
+  // cycle of an open, a close or a beat. The capture unit drives its own
+  // discard.
   logic [DMA_CLIENTS-1:0] deep_active_r;
   logic [DMA_CLIENTS-1:0] deep_closed_r;
-  logic [            4:0] deep_beats_r  [DMA_CLIENTS];
+  logic [            4:0] deep_beats_r  [ DMA_CLIENTS];
+
+  logic [DMA_CLIENTS-1:0] region_r;
+  logic [DMA_CLIENTS-1:0] discarded_r;
+  logic [  TAG_GEN_W-1:0] gen_r         [CLIENT_SLOTS];
+  logic [TAG_INDEX_W-1:0] accepted_r    [CLIENT_SLOTS];
 
   always_comb begin
+    beat_tag_t tag;
     req = i_free.req;
     for (int c = 0; c < DMA_CLIENTS; c++) begin
-      req[c].data = {AXI_DATA_W / 32{32'(c)}};
       req[c].offset = DEEP ? '0 : {15'h0000, i_free.req[c].offset[16:0]};
       req[c].length = DEEP ? {20'h00000, i_free.req[c].length[11:0]} :
           {15'h0000, i_free.req[c].length[16:0]};
@@ -181,8 +203,26 @@ module wgx_dma_formal_core
       end
     end
     if (CAPTURE) begin
-      req[DMA_CAPTURE]      = cap_req;
-      req[DMA_CAPTURE].data = {AXI_DATA_W / 32{32'(DMA_CAPTURE)}};
+      req[DMA_CAPTURE] = cap_req;
+    end
+
+    // discard of the free clients
+    for (int c = 0; c < DMA_RECORD; c++) begin
+      if (!(CAPTURE && c == DMA_CAPTURE)) begin
+        req[c].discard = i_free.req[c].discard && region_r[c] && !discarded_r[c];
+        if (req[c].discard) begin
+          req[c].open  = 1'b0;
+          req[c].close = 1'b0;
+          req[c].valid = 1'b0;
+        end
+      end
+    end
+    req[DMA_RECORD].discard = 1'b0;
+
+    // tagged data
+    for (int c = 0; c < DMA_CLIENTS; c++) begin
+      tag         = '{client: 3'(c), gen: gen_r[c], index: accepted_r[c]};
+      req[c].data = AXI_DATA_W'(tag);
     end
   end
 
@@ -276,6 +316,8 @@ module wgx_dma_formal_core
   logic [             3:0] len_r         [LEN_SLOTS];
   logic [             3:0] len_wr_r;
   logic [             3:0] len_rd_r;
+  logic [             2:0] client_r      [LEN_SLOTS];
+  logic [             3:0] b_rd_r;
   logic [     COUNT_W-1:0] awaiting_w_r;
   logic [     COUNT_W-1:0] awaiting_b_r;
   logic [     COUNT_W-1:0] outstanding_r;
@@ -297,6 +339,7 @@ module wgx_dma_formal_core
     if (!rst_n) begin
       len_wr_r      <= '0;
       len_rd_r      <= '0;
+      b_rd_r        <= '0;
       awaiting_w_r  <= '0;
       awaiting_b_r  <= '0;
       outstanding_r <= '0;
@@ -305,8 +348,12 @@ module wgx_dma_formal_core
       w_stall_r     <= 1'b0;
     end else begin
       if (aw_handshake) begin
-        len_r[len_wr_r] <= awlen[3:0];
-        len_wr_r        <= len_wr_r + 1'b1;
+        len_r[len_wr_r]    <= awlen[3:0];
+        client_r[len_wr_r] <= u_dma.aw_client_r;
+        len_wr_r           <= len_wr_r + 1'b1;
+      end
+      if (b_handshake) begin
+        b_rd_r <= b_rd_r + 1'b1;
       end
       if (w_handshake && wlast) begin
         len_rd_r <= len_rd_r + 1'b1;
@@ -332,6 +379,121 @@ module wgx_dma_formal_core
     assign lo           = {1'b0, windows[c].base[AXI_ADDR_W-1:8], 8'h00};
     assign hi           = lo + {9'b0, windows[c].size[31:8], 8'h00};
     assign in_window[c] = ({1'b0, awaddr} >= lo) && (burst_end <= hi);
+  end
+
+  // -------------------------------------------------------------------------
+  // Regions and tagged beats
+  // -------------------------------------------------------------------------
+  // Beats are counted per client as accepted, granted and written, and a
+  // discard freezes the granted count as the beats the region may still
+  // write. A region lasts from an open the device takes to its done.
+  logic      [DMA_CLIENTS-1:0] open_now;
+  logic      [DMA_CLIENTS-1:0] discard_now;
+  logic      [TAG_INDEX_W-1:0] granted_r     [CLIENT_SLOTS];
+  logic      [TAG_INDEX_W-1:0] allowed_r     [CLIENT_SLOTS];
+  logic      [TAG_INDEX_W-1:0] written_r     [CLIENT_SLOTS];
+  logic      [    COUNT_W-1:0] client_out_r  [CLIENT_SLOTS];
+  logic      [   AXI_ADDR_W:0] region_lo_r   [CLIENT_SLOTS];
+  logic      [   AXI_ADDR_W:0] region_hi_r   [CLIENT_SLOTS];
+  logic      [   AXI_ADDR_W:0] open_lo       [ DMA_CLIENTS];
+  logic      [   AXI_ADDR_W:0] open_hi       [ DMA_CLIENTS];
+  logic      [   AXI_ADDR_W:0] open_window_hi[ DMA_CLIENTS];
+  logic      [            2:0] aw_client;
+  logic      [            2:0] w_client;
+  logic      [            2:0] b_client;
+  beat_tag_t                   w_expected;
+
+  assign aw_client = u_dma.aw_client_r;
+  assign w_client  = client_r[len_rd_r];
+  assign b_client  = client_r[b_rd_r];
+
+  always_comb begin
+    for (int c = 0; c < DMA_CLIENTS; c++) begin
+      open_now[c] = c != DMA_RECORD && req[c].open && !region_r[c];
+      discard_now[c] = c != DMA_RECORD && req[c].discard && region_r[c];
+
+      // region limits as the device cuts them, in beats
+      open_window_hi[c] = {1'b0, windows[c].base[AXI_ADDR_W-1:8], 8'h00} +
+          {9'b0, windows[c].size[31:8], 8'h00};
+      open_lo[c] = {1'b0, windows[c].base[AXI_ADDR_W-1:8], 8'h00} + {9'b0, req[c].offset[31:8], 8'h00};
+      open_hi[c] = open_lo[c] + {9'b0, req[c].length[31:4], 4'h0};
+      if (req[c].length[31:4] == '0 || open_hi[c] > open_window_hi[c]) begin
+        open_hi[c] = open_window_hi[c];
+      end
+    end
+  end
+
+  // Tracking arrays have a slot for every client code, so that a code past
+  // the last client reads zero.
+  always_ff @(posedge i_clk) begin
+    for (int c = DMA_CLIENTS; c < CLIENT_SLOTS; c++) begin
+      gen_r[c]        <= '0;
+      accepted_r[c]   <= '0;
+      granted_r[c]    <= '0;
+      allowed_r[c]    <= '0;
+      written_r[c]    <= '0;
+      client_out_r[c] <= '0;
+      region_lo_r[c]  <= '0;
+      region_hi_r[c]  <= '0;
+    end
+    for (int c = 0; c < DMA_CLIENTS; c++) begin
+      if (!rst_n) begin
+        region_r[c]     <= 1'b0;
+        discarded_r[c]  <= 1'b0;
+        gen_r[c]        <= '0;
+        accepted_r[c]   <= '0;
+        granted_r[c]    <= '0;
+        allowed_r[c]    <= '0;
+        written_r[c]    <= '0;
+        client_out_r[c] <= '0;
+        region_lo_r[c]  <= '0;
+        region_hi_r[c]  <= '0;
+      end else begin
+        if (open_now[c]) begin
+          region_r[c]    <= 1'b1;
+          discarded_r[c] <= 1'b0;
+          gen_r[c]       <= gen_r[c] + 1'b1;
+          accepted_r[c]  <= '0;
+          granted_r[c]   <= '0;
+          allowed_r[c]   <= '0;
+          written_r[c]   <= '0;
+          region_lo_r[c] <= open_lo[c];
+          region_hi_r[c] <= open_hi[c];
+        end else begin
+          if (c != DMA_RECORD && rsp[c].done) begin
+            region_r[c] <= 1'b0;
+          end
+          if (discard_now[c]) begin
+            discarded_r[c] <= 1'b1;
+            allowed_r[c]   <= granted_r[c];
+          end
+          if (req[c].valid && rsp[c].ready) begin
+            accepted_r[c] <= accepted_r[c] + 1'b1;
+          end
+          if (u_dma.grant[c]) begin
+            granted_r[c] <= granted_r[c] + TAG_INDEX_W'(u_dma.grant_len);
+          end
+          if (w_handshake && w_client == 3'(c)) begin
+            written_r[c] <= written_r[c] + 1'b1;
+          end
+        end
+        client_out_r[c] <= client_out_r[c] + COUNT_W'(aw_handshake && aw_client == 3'(c)) -
+            COUNT_W'(b_handshake && b_client == 3'(c));
+      end
+    end
+  end
+
+  assign w_expected = '{client: w_client, gen: gen_r[w_client], index: written_r[w_client]};
+
+  // Record ring index, one step in the cycle after each record response
+  logic        ring_checked_r;
+  logic        ring_step_r;
+  logic [15:0] ring_wr_r;
+
+  always_ff @(posedge i_clk) begin
+    ring_checked_r <= rst_n;
+    ring_step_r    <= b_handshake && b_client == 3'(DMA_RECORD);
+    ring_wr_r      <= ring_wr;
   end
 
   // Capture region, beats and aborts
@@ -395,8 +557,10 @@ module wgx_dma_formal_core
     o_boundary = !(rst_n && awvalid) || ({1'b0, awaddr[7:4]} + {1'b0, awlen[3:0]} <= 5'd15);
     o_fixed = !(rst_n && awvalid) || (awsize == 3'b100 && awburst == 2'b01 && awcache == 4'b0011 &&
                                       awprot == 3'b000);
-    // window
-    o_window = !(rst_n && awvalid) || (in_window != '0);
+    // own window, and for a data client its own region
+    o_window = !(rst_n && awvalid) || (aw_client < 3'(DMA_CLIENTS) && in_window[aw_client]);
+    o_region = !(rst_n && awvalid && aw_client < 3'(DMA_RECORD)) ||
+               ({1'b0, awaddr} >= region_lo_r[aw_client] && burst_end <= region_hi_r[aw_client]);
     // outstanding bursts
     o_outstanding = !rst_n || (outstanding_r <= COUNT_W'(AXI_MAX_OUTSTANDING));
     // data after its address, and as long as it
@@ -418,6 +582,32 @@ module wgx_dma_formal_core
     o_cap_done = !CAPTURE || !(rst_n && cap_rsp.done) || cap_dma_done_r;
     o_cap_region = !CAPTURE || !(rst_n && awvalid && u_dma.aw_client_r == 3'(DMA_CAPTURE)) ||
                    ({1'b0, awaddr} >= cap_lo_r && burst_end <= cap_hi_r);
+    // every written beat is the next beat of its burst's client and region,
+    // and after a discard only beats of earlier grants are written
+    o_beat_source = !(rst_n && w_handshake) ||
+                    (w_client < 3'(DMA_CLIENTS) && wdata == AXI_DATA_W'(w_expected));
+    o_discard_beats = !(rst_n && w_handshake && w_client < 3'(DMA_RECORD) && discarded_r[w_client]) ||
+                      written_r[w_client] < allowed_r[w_client];
+    o_discard_grant = 1'b1;
+    o_done_beats = 1'b1;
+    o_done_bytes = 1'b1;
+    for (int c = 0; c < DMA_RECORD; c++) begin
+      if (rst_n && u_dma.grant[c] && (discarded_r[c] || discard_now[c])) begin
+        o_discard_grant = 1'b0;
+      end
+      // done after the last response, with every beat written or dropped
+      if (rst_n && rsp[c].done) begin
+        if (client_out_r[c] != '0 ||
+            written_r[c] != (discarded_r[c] ? allowed_r[c] : accepted_r[c])) begin
+          o_done_beats = 1'b0;
+        end
+        if (rsp[c].bytes != {20'b0, written_r[c], 4'h0}) begin
+          o_done_bytes = 1'b0;
+        end
+      end
+    end
+    // the record ring moves only on record responses
+    o_ring = !(rst_n && ring_checked_r) || ring_wr == ring_wr_r + 16'(ring_step_r);
   end
 
   // -------------------------------------------------------------------------
@@ -430,5 +620,23 @@ module wgx_dma_formal_core
                             (u_dma.burst_valid & ~(DMA_CLIENTS'(1) << DMA_STREAM)) != '0;
   assign o_reach_scope = CAPTURE && rst_n && cap_rsp.done && cap_rsp.status == ST_DONE &&
                          cap_rsp.result[1] != '0;
+
+  // A discard with bursts outstanding and beats to drop, and the done of a
+  // discarded region that dropped beats
+  always_comb begin
+    o_reach_discard      = 1'b0;
+    o_reach_discard_done = 1'b0;
+    for (int c = 0; c < DMA_RECORD; c++) begin
+      if (rst_n && discard_now[c] && client_out_r[c] != '0 && accepted_r[c] != granted_r[c]) begin
+        o_reach_discard = 1'b1;
+      end
+      if (rst_n && rsp[c].done && discarded_r[c] && accepted_r[c] != allowed_r[c]) begin
+        o_reach_discard_done = 1'b1;
+      end
+    end
+  end
+
+  assign o_reach_cap_discard = CAPTURE && rst_n && discard_now[DMA_CAPTURE] &&
+                               client_out_r[DMA_CAPTURE] != '0;
 
 endmodule

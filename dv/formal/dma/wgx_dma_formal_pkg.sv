@@ -20,6 +20,17 @@ package wgx_dma_formal_pkg;
     logic               read_gate;
   } cap_free_t;
 
+  // Numbered beat. Each client numbers its beats from 0 in every region, and
+  // gen counts the client's regions, so a beat shows where it came from.
+  localparam int TAG_GEN_W = 2;
+  localparam int TAG_INDEX_W = 8;
+
+  typedef struct packed {
+    logic [2:0]             client;
+    logic [TAG_GEN_W-1:0]   gen;
+    logic [TAG_INDEX_W-1:0] index;
+  } beat_tag_t;
+
   typedef struct packed {
     logic                          rst_n;
     dma_req_t [DMA_CLIENTS-1:0]    req;
