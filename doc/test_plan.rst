@@ -116,6 +116,11 @@ lock_fail_sync_gap     A gate without a mark inside a run of gates without lock
 slip_unresolved        FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
 snr_sweep_mid,         SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's own
 snr_sweep_high         band-limited interpolation
+snr_sweep_3000         SNR from 12 to 30 dB at 3.0 Gb/s and PW50/T 2.5, where the
+                       interpolation error is near its largest
+snr_sweep_3300         SNR from 12 to 30 dB at 3.3 Gb/s and PW50/T 2.5
+snr_sweep_pw20         SNR from 12 to 30 dB at 2.7 Gb/s and PW50/T 2.0, with more
+                       readback power near the ADC Nyquist frequency
 pw50_low_15 to         PW50/T at densities 1.5 to 3.0, 30 dB, 64 periods of PRBS9, four
 pw50_high_30,          phases, at 1.92 and 3.6 Gb/s, and with the peak T/8 off the grid
 pw50_off_grid
@@ -144,6 +149,8 @@ stream_behind_capture  Stream priority behind a capture drain at 60 % acceptance
 histo_adc,             Histograms of every source against the model, clamping, several
 histo_frontend,        gates
 histo_path
+histo_path_settled     The path histograms on 16,000-T gates, judged from bit 300 of the
+                       preamble on
 histo_beside_measures  A histogram beside running and queued measures with a new setup
 scope_adc_triggers,    Trigger kinds and placement on the ADC, bits and path probes
 scope_bits,
@@ -170,9 +177,11 @@ in its .sby file.
 Proof        Property
 ============ ========================================================================
 cmd_queue    Every accepted push leaves once, by pop, in order
-dma          Bursts keep the AXI rules and their window, at most eight outstanding,
-             stream first; the capture drains only into its region, at most
-             pre + post beats, none after an abort
+dma          Bursts keep the AXI rules, their window and their region, at most eight
+             outstanding, stream first; every written beat is the next beat of its
+             client's region; a discarded region writes only bursts granted before
+             the discard and drops the rest; the capture drains only into its
+             region, at most pre + post beats, none after an abort
 averager     Every lane of a block reaches its bank once, and a block that wraps is
              split
 repack       Samples are conserved and kept in order through flushes

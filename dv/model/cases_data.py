@@ -656,12 +656,29 @@ def histo_path(build_dir):
     The model has no bit-exact interpolator, so each histogram is judged by
     its sample count (within one T-sample a gate), its mean and rms, and the largest distance
     between its distribution and the model's, with the bounds of the check.
+    Every model sample sits at its true T-instant, also before the zero-phase
+    start has set the phase.
     """
+    return histo_path_case(build_dir, samples=4300, settled_only=False)
+
+
+@test
+def histo_path_settled(build_dir):
+    """The histograms of histo_path on long gates, judged from 300 T after the preamble start.
+
+    The instance need only reach its sampling phase 300 T after the preamble
+    start, so the distribution distance lets the T-samples before that fall in
+    any bin.
+    """
+    return histo_path_case(build_dir, samples=16000, settled_only=True)
+
+
+def histo_path_case(build_dir, samples, settled_only):
     bench = data_bench(1.92, noise_rms=0.4)
     s = bench.script
     extra = fixed_loops(bench)
     first, commit_model = commit_gate(bench, extra=extra)
-    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(6)]
+    infos = [bench.gate("prbs15", samples=samples, gap_cycles=1500) for _ in range(6)]
     stimulus, _ = channel.build_stimulus(bench.track)
     bench.stimulus_override = stimulus
     registers = bench.channel_registers()
@@ -678,12 +695,16 @@ def histo_path(build_dir):
         region = k * data.HISTO_BYTES
         s.push(data.histo_descriptor(source, 2, shift, offset, offset=region,
                                      length=data.HISTO_BYTES, cookie=0x610 + k))
-        samples = []
+        gate_samples = []
+        settled = []
         for info in owned:
             path = data.path_samples(bench, stimulus, info, fe_gain, taps)
-            samples.append(path[key])
-        samples = np.concatenate(samples)
-        stored[f"samples{k}"] = samples
+            gate_samples.append(path[key])
+            first = max(info.preamble_bit + data.SETTLED_BITS - info.first_sample_bit, 0)
+            settled.append(path[key][first:])
+        gate_samples = np.concatenate(gate_samples)
+        stored[f"samples{k}"] = gate_samples
+        stored[f"settled{k}"] = np.concatenate(settled)
         stored[f"map{k}"] = np.array([shift, offset])
         if k == 0:
             s.ring(1, RECORD_TIMEOUT)
@@ -691,9 +712,10 @@ def histo_path(build_dir):
         s.ring(k + 2, owned[-1].fall_cycle + RECORD_TIMEOUT)
         data.expect_data_record(s, k + 1, "histo", "DONE", 0x610 + k,
                                 address=HISTO_BASE + region, length=data.HISTO_BYTES,
-                                results=[(len(samples) - 2, len(samples) + 2), 0, 2, 0, 0])
+                                results=[(len(gate_samples) - 2, len(gate_samples) + 2), 0, 2, 0, 0])
         s.dump_memory(HISTO_BASE + region, data.HISTO_BINS, f"histo{k}.dump")
     s.wait_play()
+    stored["settled_only"] = np.array([settled_only])
     np.savez(os.path.join(build_dir, "histo.npz"), **stored)
     open(os.path.join(build_dir, "check"), "w").close()
     return finish(bench, build_dir)
@@ -707,9 +729,11 @@ PREAMBLE_SAMPLES = 300
 
 
 @check("histo_path")
+@check("histo_path_settled")
 def check_histo_path(gen_dir, run_dir):
     errors = []
     stored = np.load(os.path.join(gen_dir, "histo.npz"))
+    settled_only = bool(stored["settled_only"][0])
     names = ("interpolated", "equalized", "error")
     for k, name in enumerate(names):
         shift, offset = stored[f"map{k}"]
@@ -729,9 +753,19 @@ def check_histo_path(gen_dir, run_dir):
         mean_model = np.sum(model * centres) / model.sum()
         rms_seen = np.sqrt(np.sum(seen * (centres - offset) ** 2) / seen.sum())
         rms_model = np.sqrt(np.sum(model * (centres - offset) ** 2) / model.sum())
-        distance = np.max(np.abs(np.cumsum(seen) - np.cumsum(model))) / model.sum()
+        whole = np.max(np.abs(np.cumsum(seen) - np.cumsum(model))) / model.sum()
+
+        # Distance to the nearest distribution that puts the unsettled samples anywhere
+        settled = data.histogram(stored[f"settled{k}"], int(shift), int(offset))
+        low = np.cumsum(settled.astype(np.float64))
+        high = low + model.sum() - settled.sum()
+        seen_cdf = np.cumsum(seen)
+        outside = np.maximum(np.maximum(low - seen_cdf, seen_cdf - high), 0.0)
+        distance = np.max(outside) / model.sum() if settled_only else whole
         print(f"check: {name} mean {mean_seen:.2f} (model {mean_model:.2f}) rms {rms_seen:.2f} "
-              f"(model {rms_model:.2f}) distribution distance {distance:.3f}")
+              f"(model {rms_model:.2f}) distribution distance {distance:.3f} "
+              f"({whole:.3f} against every model sample at its true instant, "
+              f"{model.sum() - settled.sum():.0f} samples before settling)")
         if abs(mean_seen - mean_model) > HISTO_MEAN_BINS:
             errors.append(f"{name}: mean bin {mean_seen:.2f}, model {mean_model:.2f}")
         if name == "error":

@@ -350,6 +350,24 @@ def snr_sweep_high(build_dir):
     return snr_case(build_dir, 3.6, 2.5, seed=6)
 
 
+@test
+def snr_sweep_3000(build_dir):
+    """SNR against the model at 3.0 Gb/s, PW50/T 2.5."""
+    return snr_case(build_dir, 3.0, 2.5, seed=11)
+
+
+@test
+def snr_sweep_3300(build_dir):
+    """SNR against the model at 3.3 Gb/s, PW50/T 2.5."""
+    return snr_case(build_dir, 3.3, 2.5, seed=12)
+
+
+@test
+def snr_sweep_pw20(build_dir):
+    """SNR against the model at 2.7 Gb/s, PW50/T 2.0, more readback near the ADC Nyquist."""
+    return snr_case(build_dir, 2.7, 2.0, seed=13)
+
+
 def noise_for_ber(config, levels, target_ber=1e-3, bits=100000):
     """ADC noise rms at which the floating-point receiver gives target_ber."""
     base = replace(config, noise_rms=0.0, seed=17)

@@ -11,6 +11,8 @@ TARGETS = {
     "epr4": (1.0, 1.0, -1.0, -1.0),
 }
 EQ_TAPS = 10
+MAIN_TAP = 4
+DECISION_DELAY = MAIN_TAP - 1
 STATES = 8
 TRAIN_BITS = 40000
 
@@ -206,8 +208,9 @@ class Reference:
         """Equalized samples, decisions and errors for bits at the given centres.
 
         The equalizer is trained by least squares on the first TRAIN_BITS
-        bits, which is where LMS converges. With phase None the best of
-        eight sampling phases in [-0.5 T, 0.5 T) is taken.
+        bits, which is where LMS converges, at the decision delay main_tap - 1
+        of the instance. With phase None the best of eight sampling phases in
+        [-0.5 T, 0.5 T) is taken.
         """
         span = np.asarray(bits, dtype=np.uint8)
         period_samples = self.config.bit_period
@@ -215,7 +218,8 @@ class Reference:
         best = None
         for trial in phases:
             x = t_samples(self.wave, np.asarray(times) + trial * period_samples)
-            taps, delay = train_equalizer(x[:TRAIN_BITS], span[:TRAIN_BITS], self.target)
+            taps, delay = train_equalizer(x[:TRAIN_BITS], span[:TRAIN_BITS], self.target,
+                                          delays=(DECISION_DELAY,))
             y = equalize(x, taps, delay)
             error = y - ideal_output(span, self.target)
             mse = float(np.mean(error[16:-16] ** 2))
