@@ -425,6 +425,8 @@ module wgx_timing
   logic                      zps_preload;
   logic signed [ STEP_W-1:0] zps_preload_late;
 
+  // The zero-phase start takes the samples unmasked, because its roles
+  // already stop at the lane count.
   wgx_timing_zps #(
       .INDEX_W(INDEX_W)
   ) u_zps (
@@ -438,7 +440,7 @@ module wgx_timing
       .i_spacing     (zps_spacing_r),
       .i_blk_count   (nco_count),
       .i_blk_index   (nco_index),
-      .i_sample      (o_tv.main),
+      .i_sample      (main_sample),
       .i_nco_index   (nco_index_next),
       .i_nco_count   (nco_count),
       .i_period      (nco_period),

@@ -127,6 +127,49 @@ module wgx_timing_zps
     logic sub_q;
   } role_t;
 
+  // Carry-save sum
+  localparam int SUM_ROWS = LANES + 2;
+
+  typedef logic [IQ_W-1:0] sum_word_t;
+  typedef sum_word_t [1:0] sum_pair_t;
+
+  function automatic sum_word_t lane_term(input tsamp_t sample, input logic add, input logic sub);
+    if (add) return IQ_W'(sample);
+    if (sub) return ~IQ_W'(sample);
+    return '0;
+  endfunction
+
+  function automatic sum_pair_t add_three(input sum_word_t a, input sum_word_t b,
+                                          input sum_word_t c);
+    sum_pair_t pair;
+    pair[0] = a ^ b ^ c;
+    pair[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return pair;
+  endfunction
+
+  // The count row enters last, since it waits on its own small adder.
+  function automatic sum_pair_t compress(input sum_word_t [SUM_ROWS-1:0] rows);
+    sum_pair_t level1_a;
+    sum_pair_t level1_b;
+    sum_pair_t level1_c;
+    sum_pair_t level2_a;
+    sum_pair_t level2_b;
+    sum_pair_t level3;
+    sum_pair_t level4;
+    level1_a = add_three(rows[0], rows[1], rows[2]);
+    level1_b = add_three(rows[3], rows[4], rows[5]);
+    level1_c = add_three(rows[6], rows[7], rows[8]);
+    level2_a = add_three(level1_a[0], level1_a[1], level1_b[0]);
+    level2_b = add_three(level1_b[1], level1_c[0], level1_c[1]);
+    level3   = add_three(level2_a[0], level2_a[1], level2_b[0]);
+    level4   = add_three(level3[0], level3[1], level2_b[1]);
+    return add_three(level4[0], level4[1], rows[9]);
+  endfunction
+
+  function automatic sum_word_t add_pair(input sum_pair_t pair);
+    return pair[0] + pair[1];
+  endfunction
+
   zps_state_e                                               state_r;
   logic        [       WINDOWS-1:0]                         complete_r;
   logic signed [          IQ_W-1:0]                         acc_i_r           [WINDOWS];
@@ -259,7 +302,13 @@ module wgx_timing_zps
     for (int w = 0; w < WINDOWS; w++) begin
       rel_r[w] <= OFF_W'(i_blk_index) - window_start_r[w];
     end
-    rel_count_r <= i_blk_count;
+  end
+
+  // The lane count is reset with the roles, so a lane with a role always
+  // lies below the count of its T-samples and the samples need no mask.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rel_count_r <= '0;
+    else rel_count_r <= i_blk_count;
   end
 
   always_comb begin
@@ -293,27 +342,30 @@ module wgx_timing_zps
   // Window sums at 1/(4T)
   // -------------------------------------------------------------------------
   // A subtracted sample enters inverted, and the ones it lacks are added back
-  // as one count, so the lane sum and the accumulation are a single adder.
+  // as one count. The ten rows of each sum meet in a carry-save tree ahead of
+  // a single adder, because a chain of adds misses the clock.
   always_comb begin
     for (int w = 0; w < WINDOWS; w++) begin
-      logic [LANE_IDX_W:0] negated_i;
-      logic [LANE_IDX_W:0] negated_q;
-      negated_i    = '0;
-      negated_q    = '0;
-      sum_i_nxt[w] = acc_i_r[w];
-      sum_q_nxt[w] = acc_q_r[w];
+      sum_word_t [SUM_ROWS-1:0] rows_i;
+      sum_word_t [SUM_ROWS-1:0] rows_q;
+      logic      [LANE_IDX_W:0] negated_i;
+      logic      [LANE_IDX_W:0] negated_q;
+      negated_i = '0;
+      negated_q = '0;
       for (int k = 0; k < LANES; k++) begin
         role_t role;
         role = role_r[FLAG_STAGES-1][w][k];
-        if (role.add_i) sum_i_nxt[w] = sum_i_nxt[w] + IQ_W'(i_sample[k]);
-        if (role.sub_i) sum_i_nxt[w] = sum_i_nxt[w] + ~IQ_W'(i_sample[k]);
-        if (role.add_q) sum_q_nxt[w] = sum_q_nxt[w] + IQ_W'(i_sample[k]);
-        if (role.sub_q) sum_q_nxt[w] = sum_q_nxt[w] + ~IQ_W'(i_sample[k]);
+        rows_i[k] = lane_term(i_sample[k], role.add_i, role.sub_i);
+        rows_q[k] = lane_term(i_sample[k], role.add_q, role.sub_q);
         negated_i = negated_i + (LANE_IDX_W + 1)'(role.sub_i);
         negated_q = negated_q + (LANE_IDX_W + 1)'(role.sub_q);
       end
-      sum_i_nxt[w] = sum_i_nxt[w] + IQ_W'(negated_i);
-      sum_q_nxt[w] = sum_q_nxt[w] + IQ_W'(negated_q);
+      rows_i[LANES]   = acc_i_r[w];
+      rows_q[LANES]   = acc_q_r[w];
+      rows_i[LANES+1] = IQ_W'(negated_i);
+      rows_q[LANES+1] = IQ_W'(negated_q);
+      sum_i_nxt[w]    = add_pair(compress(rows_i));
+      sum_q_nxt[w]    = add_pair(compress(rows_q));
     end
   end
 
@@ -567,5 +619,21 @@ module wgx_timing_zps
   assert property (@(posedge i_clk) disable iff (!i_rst_n) early_used_r |-> early_ready_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     early_step_r |-> state_r == ZPS_NU_PRODUCT);
+
+  // A lane takes one role at most, which the lane terms rely on
+  for (genvar w = 0; w < WINDOWS; w++) begin : g_role_check
+    for (genvar k = 0; k < LANES; k++) begin : g_lane
+      role_t role;
+      assign role = role_r[FLAG_STAGES-1][w][k];
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(role));
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Elaboration checks
+  // -------------------------------------------------------------------------
+  if (SUM_ROWS != 10) begin : g_rows_check
+    $error("the window sums' carry-save tree takes ten rows");
+  end
 
 endmodule
