@@ -36,6 +36,12 @@ Stage     Operation                        Format of the result
 6         out = sat(round(y * g / 256))    10 bits, fe_t
 ========= ================================ ===================================
 
+The multiplies of stages 4 and 6 sum radix-4 Booth rows in a carry-save tree
+and end in a prefix adder, because synthesis builds a plain multiply as a
+ripple array that misses the 480 MHz clock. The asymmetry is recoded as it
+enters its setup register, and stage 5 hands y to stage 6 as Booth digits.
+The results equal those of the formulas in the table bit for bit.
+
 DC Offset Loop
 --------------
 
@@ -128,6 +134,12 @@ carry-select adder. The total is 24 bits wide, enough for 512 times the
 largest sum of tap magnitudes (5,712, of h_2). A saturation is built only
 where the taps can reach its limit, which the present taps never do. The
 sub-filter outputs and their latency are those of one product per tap.
+
+Each Horner step ends in a prefix adder. The first and last steps sum Booth
+rows of their own width with the sign bit inverted, and a constant replaces
+the sign extensions. The constant of the last step is added to v_0 with the
+rounding a step ahead, and that of the first step takes the place of its
+first row, which is zero because mu enters at eight bits.
 
 The main bank picks v_3 and v_2 of each lane in the NCO's own cycle, from
 the block the NCO works on (v_next_r, which moves to v_this_r at the same

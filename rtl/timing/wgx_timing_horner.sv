@@ -31,11 +31,13 @@ module wgx_timing_horner
   // taken a cycle later, which halves the load on the select.
   //
   // Each step sums radix-4 Booth rows and its sub-filter in a carry-save
-  // tree and ends in a carry-select adder, because for a plain multiply-add
-  // synthesis builds a ripple carry over the whole product, which left these
-  // stages at zero slack in the synthesis of the chip. The second and third
+  // tree and ends in a Kogge-Stone adder, because synthesis builds a ripple
+  // carry for a plain add, which left these stages short of the clock in the
+  // synthesis of the chip. The last step splits its adder in two halves to
+  // check the range before the carry is known. The second and third
   // steps take mu as Booth digits recoded a cycle earlier. The rounding
-  // constant of the last step is added to v_0 a step ahead.
+  // constant of the last step and the constant that replaces the sign
+  // extensions of its rows are added to v_0 a step ahead.
   //
   // With EARLY set, the cubic and square words are picked a cycle ahead,
   // from i_v_ahead with i_sel_ahead, in the cycle that the NCO forms its
@@ -75,8 +77,11 @@ module wgx_timing_horner
   localparam int TS_MIN = -(1 << (TS_W - 1));
   localparam int DIGITS = MU_W / 2 + 1;
   localparam int ROWS = DIGITS + 1;
-  localparam int LOW_W = PROD_W / 2;
   localparam int ROUND_V = 1 << (V_FRAC - 1);
+  localparam int V0_SHIFT = ACC1_FRAC + MU_W - V_FRAC;
+  localparam int V0_W = PROD_W - V0_SHIFT;
+  localparam int LAST_ROW_W = ACC1_W + 1;
+  localparam int CUBIC_ROW_W = CUBIC_W + 1;
   localparam int OUT_SHIFT = ACC1_FRAC + MU_W;
   localparam int LAST_LOW_W = OUT_SHIFT + TS_W / 2 - 1;
   localparam int LAST_HIGH_W = PROD_W - LAST_LOW_W;
@@ -94,6 +99,8 @@ module wgx_timing_horner
   typedef logic [PROD_W-1:0] word_t;
   typedef word_t [ROWS-1:0] rows_t;
   typedef word_t [1:0] pair_t;
+  typedef logic [LAST_LOW_W:0] low_t;
+  typedef logic [LAST_HIGH_W-1:0] high_t;
 
   // Radix-4 recoding of an unsigned mu
   function automatic booth_t booth_recode(input logic [MU_W-1:0] mu);
@@ -131,6 +138,33 @@ module wgx_timing_horner
     return rows;
   endfunction
 
+  // In the first and last steps the rows hold only their own width of
+  // row_w bits, with the sign bit inverted, and a constant takes the place
+  // of the sign extensions. Full extensions give many columns the same three
+  // inputs, and synthesis then shares one slow full adder among them.
+  function automatic rows_t booth_rows_short(input word_t value, input booth_t digits,
+                                             input int row_w);
+    rows_t rows;
+    word_t top;
+    rows = booth_rows(value, digits);
+    for (int d = 0; d < DIGITS; d++) begin
+      top     = word_t'(1) << (2 * d + row_w - 1);
+      rows[d] = (rows[d] & ((top << 1) - 1'b1)) ^ top;
+    end
+    return rows;
+  endfunction
+
+  // Sum of the dropped sign extensions from row first on
+  function automatic word_t sign_fix(input int row_w, input int first);
+    word_t total;
+    total = '0;
+    for (int d = first; d < DIGITS; d++) total = total - (word_t'(1) << (2 * d + row_w - 1));
+    return total;
+  endfunction
+
+  localparam word_t SIGN_FIX = sign_fix(LAST_ROW_W, 0);
+  localparam word_t CUBIC_FIX = sign_fix(CUBIC_ROW_W, 1);
+
   // Full adders across a word
   function automatic pair_t add_three(input word_t a, input word_t b, input word_t c);
     pair_t pair;
@@ -152,36 +186,44 @@ module wgx_timing_horner
     return add_three(level3[0], level3[1], rows[6]);
   endfunction
 
-  // Carry-select adder of a carry-save pair
-  function automatic word_t add_pair(input pair_t pair);
-    logic [         LOW_W:0] low;
-    logic [PROD_W-LOW_W-1:0] high_carry;
-    logic [PROD_W-LOW_W-1:0] high_plain;
-    low        = {1'b0, pair[0][LOW_W-1:0]} + {1'b0, pair[1][LOW_W-1:0]};
-    high_plain = pair[0][PROD_W-1:LOW_W] + pair[1][PROD_W-1:LOW_W];
-    high_carry = pair[0][PROD_W-1:LOW_W] + pair[1][PROD_W-1:LOW_W] + 1'b1;
-    return {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
+  // Kogge-Stone adder with carry in
+  function automatic word_t add_fast(input word_t a, input word_t b, input logic carry_in);
+    word_t carry_generate;
+    word_t carry_propagate;
+    carry_generate    = a & b;
+    carry_propagate   = a ^ b;
+    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
+    for (int span = 1; span < PROD_W; span = 2 * span) begin
+      carry_generate  = carry_generate | (carry_propagate & (carry_generate << span));
+      carry_propagate = carry_propagate & (carry_propagate << span);
+    end
+    return a ^ b ^ {carry_generate[PROD_W-2:0], carry_in};
   endfunction
 
-  // Last step's carry-select adder with the saturation to TS_W bits. Each
-  // high half is checked for range before the low carry picks one, so only
-  // a select follows the low adder.
+  // Sum of a carry-save pair
+  function automatic word_t add_pair(input pair_t pair);
+    return add_fast(pair[0], pair[1], 1'b0);
+  endfunction
+
+  // Last step's carry-select adder with the saturation to TS_W bits. Both
+  // results, each checked for range, are formed before the low carry picks
+  // one, so only a select follows the low adder.
   function automatic tsamp_t add_pair_saturated(input pair_t pair);
-    logic [   LAST_LOW_W:0] low;
-    logic [LAST_HIGH_W-1:0] high    [2];
-    logic                   in_range[2];
-    logic                   pick;
-    low     = {1'b0, pair[0][LAST_LOW_W-1:0]} + {1'b0, pair[1][LAST_LOW_W-1:0]};
-    high[0] = pair[0][PROD_W-1:LAST_LOW_W] + pair[1][PROD_W-1:LAST_LOW_W];
-    high[1] = pair[0][PROD_W-1:LAST_LOW_W] + pair[1][PROD_W-1:LAST_LOW_W] + 1'b1;
+    low_t   low;
+    high_t  high;
+    tsamp_t result[2];
+    low =
+        low_t'(add_fast(PROD_W'(pair[0][LAST_LOW_W-1:0]), PROD_W'(pair[1][LAST_LOW_W-1:0]), 1'b0));
     for (int i = 0; i < 2; i++) begin
-      in_range[i] = &high[i][LAST_HIGH_W-1-:CHECK_W] | ~|high[i][LAST_HIGH_W-1-:CHECK_W];
+      high = high_t'(add_fast(PROD_W'(pair[0][PROD_W-1:LAST_LOW_W]),
+                              PROD_W'(pair[1][PROD_W-1:LAST_LOW_W]), i[0]));
+      if (&high[LAST_HIGH_W-1-:CHECK_W] | ~|high[LAST_HIGH_W-1-:CHECK_W]) begin
+        result[i] = {high[OUT_SHIFT+TS_W-LAST_LOW_W-1:0], low[LAST_LOW_W-1:OUT_SHIFT]};
+      end else begin
+        result[i] = high[LAST_HIGH_W-1] ? tsamp_t'(TS_MIN) : tsamp_t'(TS_MAX);
+      end
     end
-    pick = low[LAST_LOW_W];
-    if (in_range[pick]) begin
-      return {high[pick][OUT_SHIFT+TS_W-LAST_LOW_W-1:0], low[LAST_LOW_W-1:OUT_SHIFT]};
-    end
-    return high[pick][LAST_HIGH_W-1] ? tsamp_t'(TS_MIN) : tsamp_t'(TS_MAX);
+    return result[low[LAST_LOW_W]];
   endfunction
 
   logic        [ LANES-1:0][       1:0][V_W-1:0] picked;
@@ -193,8 +235,8 @@ module wgx_timing_horner
   logic signed [ACC2_W-1:0]                      acc2_r    [LANES];
   logic signed [ACC1_W-1:0]                      acc1_r    [LANES];
   logic signed [   V_W-1:0]                      v1        [LANES];
-  logic signed [     V_W:0]                      v0_nxt    [LANES];
-  logic signed [     V_W:0]                      v0_rr     [LANES];
+  logic        [  V0_W-1:0]                      v0_nxt    [LANES];
+  logic        [  V0_W-1:0]                      v0_rr     [LANES];
   booth_t                                        mu_r      [LANES];
   booth_t                                        mu_rr     [LANES];
   tsamp_t                                        sample_nxt[LANES];
@@ -244,7 +286,8 @@ module wgx_timing_horner
       rows_t                    rows;
       cubic = PROD_W'($signed(picked[k][1][CUBIC_W-1:0]));
       mu_top = {i_mu[k][MU_W-1-:MU1_W], (MU_W - MU1_W)'(0)};
-      rows = booth_rows(cubic, booth_recode(mu_top));
+      rows = booth_rows_short(cubic, booth_recode(mu_top), CUBIC_ROW_W);
+      rows[0] = CUBIC_FIX;
       rows[ROWS-1] = PROD_W'($signed(picked[k][0])) <<< MU_W;
       product = add_pair(compress(rows));
       acc2_nxt[k] = ACC2_W'(product >>> (MU_W + V_FRAC - ACC2_FRAC));
@@ -277,7 +320,7 @@ module wgx_timing_horner
           v0    = v0 | w0_r[i];
         end
       end
-      v0_nxt[k] = (V_W + 1)'($signed(v0)) + (V_W + 1)'(ROUND_V);
+      v0_nxt[k] = V0_W'($signed(v0)) + V0_W'(ROUND_V) + V0_W'(SIGN_FIX >> V0_SHIFT);
       rows = booth_rows(PROD_W'(acc2_r[k]), mu_r[k]);
       rows[ROWS-1] = PROD_W'(v1[k]) <<< (ACC2_FRAC + MU_W - V_FRAC);
       product = add_pair(compress(rows));
@@ -299,8 +342,8 @@ module wgx_timing_horner
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       rows_t rows;
-      rows = booth_rows(PROD_W'(acc1_r[k]), mu_rr[k]);
-      rows[ROWS-1] = PROD_W'(v0_rr[k]) <<< (ACC1_FRAC + MU_W - V_FRAC);
+      rows = booth_rows_short(PROD_W'(acc1_r[k]), mu_rr[k], LAST_ROW_W);
+      rows[ROWS-1] = PROD_W'(v0_rr[k]) << V0_SHIFT;
       sample_nxt[k] = add_pair_saturated(compress(rows));
     end
   end
@@ -316,6 +359,19 @@ module wgx_timing_horner
   // -------------------------------------------------------------------------
   if (ROWS != 7) begin : g_rows_check
     $error("the carry-save tree takes seven rows");
+  end
+
+  if (LAST_ROW_W - 1 < V0_SHIFT) begin : g_sign_fix_check
+    $error("SIGN_FIX must lie above the shift of v_0");
+  end
+
+  if (MU_W - MU1_W < 2) begin : g_cubic_fix_check
+    $error("the first Booth digit of mu_top must be zero to carry CUBIC_FIX");
+  end
+
+  if (2 * DIGITS + LAST_ROW_W - 2 > PROD_W || 2 * DIGITS + CUBIC_ROW_W - 2 > PROD_W)
+  begin : g_short_rows_check
+    $error("a short row does not fit the product word");
   end
 
 endmodule
