@@ -44,6 +44,7 @@ module wgx_timing_nco
   localparam int CAND_W = PHASE_W + 2;
   localparam int MULT = LANES + 1;
   localparam int MU_LSB = FRAC_W - MU_W;
+  localparam int LOW_W = CAND_W / 2;
 
   localparam logic [STEP_W-1:0] STEP_MIN = STEP_W'(1) << FRAC_W;
   localparam logic [STEP_W-1:0] STEP_MAX = STEP_W'(3) << FRAC_W;
@@ -59,6 +60,7 @@ module wgx_timing_nco
   logic        [INDEX_W-1:0] index_r;
   logic                      gate_seen_r;
 
+  logic signed [ CAND_W-1:0] offset_lead;
   logic signed [ CAND_W-1:0] base_phase;
   logic signed [ CAND_W-1:0] correction;
   logic                      clamp;
@@ -90,6 +92,22 @@ module wgx_timing_nco
     end
   end
 
+  // Carry-select adder of two words
+  function automatic logic [CAND_W-1:0] add_select(input logic [CAND_W-1:0] a,
+                                                   input logic [CAND_W-1:0] b);
+    logic [         LOW_W:0] low;
+    logic [CAND_W-LOW_W-1:0] high_carry;
+    logic [CAND_W-LOW_W-1:0] high_plain;
+    low        = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
+    high_plain = a[CAND_W-1:LOW_W] + b[CAND_W-1:LOW_W];
+    high_carry = a[CAND_W-1:LOW_W] + b[CAND_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
+  endfunction
+
+  // The lead is added to the offset once for all lanes, so each lane add
+  // has two inputs.
+  assign offset_lead = CAND_W'(i_offset) + OFFS_LEAD;
+
   // The loop compares each candidate with 8.0 by its sign, so the multiples
   // are also kept less 8.0. The offset multiples carry the lead of the offset
   // window, which leaves the fraction bits as they are.
@@ -99,7 +117,7 @@ module wgx_timing_nco
       reach_r[i]    <= CAND_W'(i) * $signed({4'b0000, period_r}) - BLOCK_SPAN;
     end
     for (int i = 0; i < LANES; i++) begin
-      offs_mult_r[i] <= multiple_r[i] + CAND_W'(i_offset) + OFFS_LEAD;
+      offs_mult_r[i] <= add_select(multiple_r[i], offset_lead);
     end
   end
 

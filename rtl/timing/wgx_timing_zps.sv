@@ -170,6 +170,111 @@ module wgx_timing_zps
     return pair[0] + pair[1];
   endfunction
 
+  // Multiply-adds in carry-save form
+  localparam int MAC_W = EARLY_LOAD_W > NU_PROD_W ? EARLY_LOAD_W : NU_PROD_W;
+  localparam int MAC_PART_W = MAC_W / 3;
+  localparam int MAC_HIGH_W = MAC_W - 2 * MAC_PART_W;
+  localparam int NU_ROWS = SP_RECIP_W;
+  localparam int EARLY_ROWS = E_HIGH_W + 1;
+
+  typedef logic [MAC_W-1:0] mac_word_t;
+  typedef mac_word_t [1:0] mac_pair_t;
+
+  function automatic mac_pair_t mac_add_three(input mac_word_t a, input mac_word_t b,
+                                              input mac_word_t c);
+    mac_pair_t pair;
+    pair[0] = a ^ b ^ c;
+    pair[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return pair;
+  endfunction
+
+  // Carry-select adder of a carry-save pair in three parts
+  function automatic mac_word_t mac_add_pair(input mac_pair_t pair);
+    logic [  MAC_PART_W:0] low;
+    logic [  MAC_PART_W:0] middle_carry;
+    logic [  MAC_PART_W:0] middle_plain;
+    logic [MAC_HIGH_W-1:0] high_carry;
+    logic [MAC_HIGH_W-1:0] high_plain;
+    logic                  middle_out;
+    low = {1'b0, pair[0][MAC_PART_W-1:0]} + {1'b0, pair[1][MAC_PART_W-1:0]};
+    middle_plain = {1'b0, pair[0][2*MAC_PART_W-1:MAC_PART_W]}
+                   + {1'b0, pair[1][2*MAC_PART_W-1:MAC_PART_W]};
+    middle_carry = {1'b0, pair[0][2*MAC_PART_W-1:MAC_PART_W]}
+                   + {1'b0, pair[1][2*MAC_PART_W-1:MAC_PART_W]} + 1'b1;
+    high_plain = pair[0][MAC_W-1:2*MAC_PART_W] + pair[1][MAC_W-1:2*MAC_PART_W];
+    high_carry = pair[0][MAC_W-1:2*MAC_PART_W] + pair[1][MAC_W-1:2*MAC_PART_W] + 1'b1;
+    middle_out = low[MAC_PART_W] ? middle_carry[MAC_PART_W] : middle_plain[MAC_PART_W];
+    return {
+      middle_out ? high_carry : high_plain,
+      low[MAC_PART_W] ? middle_carry[MAC_PART_W-1:0] : middle_plain[MAC_PART_W-1:0],
+      low[MAC_PART_W-1:0]
+    };
+  endfunction
+
+  // Drift product rows, one for each bit of the reciprocal
+  function automatic mac_word_t nu_product(input logic signed [W_W-1:0] difference_value,
+                                           input logic [SP_RECIP_W-1:0] recip);
+    mac_word_t [NU_ROWS-1:0] rows;
+    mac_pair_t level1_a;
+    mac_pair_t level1_b;
+    mac_pair_t level1_c;
+    mac_pair_t level1_d;
+    mac_pair_t level2_a;
+    mac_pair_t level2_b;
+    mac_pair_t level3_a;
+    mac_pair_t level3_b;
+    mac_pair_t level4;
+    for (int j = 0; j < NU_ROWS; j++) begin
+      rows[j] = recip[j] ? MAC_W'(difference_value) << j : '0;
+    end
+    level1_a = mac_add_three(rows[0], rows[1], rows[2]);
+    level1_b = mac_add_three(rows[3], rows[4], rows[5]);
+    level1_c = mac_add_three(rows[6], rows[7], rows[8]);
+    level1_d = mac_add_three(rows[9], rows[10], rows[11]);
+    level2_a = mac_add_three(level1_a[0], level1_a[1], level1_b[0]);
+    level2_b = mac_add_three(level1_b[1], level1_c[0], level1_c[1]);
+    level3_a = mac_add_three(level2_a[0], level2_a[1], level2_b[0]);
+    level3_b = mac_add_three(level2_b[1], level1_d[0], level1_d[1]);
+    level4   = mac_add_three(level3_a[0], level3_a[1], level3_b[0]);
+    return mac_add_pair(mac_add_three(level4[0], level4[1], level3_b[1]));
+  endfunction
+
+  // Error times gain plus an addend, with a row for each error bit.
+  // The sign bit's row is negated as its complement, and the one that
+  // completes the negation sits in the free lowest bit of row 1.
+  function automatic mac_word_t early_product(input logic signed [E_HIGH_W-1:0] error_high,
+                                              input logic signed [GAIN_T_W-1:0] gain,
+                                              input mac_word_t addend);
+    mac_word_t [EARLY_ROWS-1:0] rows;
+    mac_pair_t level1_a;
+    mac_pair_t level1_b;
+    mac_pair_t level1_c;
+    mac_pair_t level1_d;
+    mac_pair_t level2_a;
+    mac_pair_t level2_b;
+    mac_pair_t level2_c;
+    mac_pair_t level3_a;
+    mac_pair_t level3_b;
+    mac_pair_t level4;
+    for (int j = 0; j < E_HIGH_W - 1; j++) begin
+      rows[j] = error_high[j] ? MAC_W'(gain) << j : '0;
+    end
+    rows[E_HIGH_W-1] = error_high[E_HIGH_W-1] ? ~(MAC_W'(gain) << (E_HIGH_W - 1)) : '0;
+    rows[1][0] = error_high[E_HIGH_W-1];
+    rows[E_HIGH_W] = addend;
+    level1_a = mac_add_three(rows[0], rows[1], rows[2]);
+    level1_b = mac_add_three(rows[3], rows[4], rows[5]);
+    level1_c = mac_add_three(rows[6], rows[7], rows[8]);
+    level1_d = mac_add_three(rows[9], rows[10], rows[11]);
+    level2_a = mac_add_three(level1_a[0], level1_a[1], level1_b[0]);
+    level2_b = mac_add_three(level1_b[1], level1_c[0], level1_c[1]);
+    level2_c = mac_add_three(level1_d[0], level1_d[1], rows[12]);
+    level3_a = mac_add_three(level2_a[0], level2_a[1], level2_b[0]);
+    level3_b = mac_add_three(level2_b[1], level2_c[0], level2_c[1]);
+    level4 = mac_add_three(level3_a[0], level3_a[1], level3_b[0]);
+    return mac_add_pair(mac_add_three(level4[0], level4[1], level3_b[1]));
+  endfunction
+
   zps_state_e                                               state_r;
   logic        [       WINDOWS-1:0]                         complete_r;
   logic signed [          IQ_W-1:0]                         acc_i_r           [WINDOWS];
@@ -489,7 +594,7 @@ module wgx_timing_zps
 
   always_ff @(posedge i_clk) begin
     difference_r <= difference;
-    nu_product_r <= NU_PROD_W'(difference_r) * $signed({1'b0, sp_recip_r});
+    nu_product_r <= NU_PROD_W'(nu_product(difference_r, sp_recip_r));
     nu_r <= NU_USE_W'(nu_full >>> NU_TRIM);
   end
 
@@ -539,10 +644,15 @@ module wgx_timing_zps
   end
 
   assign shift_product = SHIFT_PROD_W'(first_error_r) * $signed({1'b0, ratio_r});
-  assign early_round = EARLY_PROD_W'(second_high) * EARLY_PROD_W'(gain_r) + shift_half_r;
+  assign early_round = EARLY_PROD_W'(early_product(
+      second_high, GAIN_T_W'(gain_r), MAC_W'(shift_half_r)
+  ));
   assign turns = TURNS_W'(early_round >>> EARLY_FRAC);
-  assign early_load = EARLY_LOAD_W'(second_high_dup) * EARLY_LOAD_W'(gain_t_r)
-                      + (EARLY_LOAD_W'(shift_t_r) <<< (EARLY_LOAD_FRAC - LOAD_W - PERIOD_FRAC));
+  assign early_load = EARLY_LOAD_W'(early_product(
+      second_high_dup,
+      gain_t_r,
+      MAC_W'(EARLY_LOAD_W'(shift_t_r) <<< (EARLY_LOAD_FRAC - LOAD_W - PERIOD_FRAC))
+  ));
 
   always_ff @(posedge i_clk) begin
     if (complete_r[1]) begin
@@ -634,6 +744,10 @@ module wgx_timing_zps
   // -------------------------------------------------------------------------
   if (SUM_ROWS != 10) begin : g_rows_check
     $error("the window sums' carry-save tree takes ten rows");
+  end
+
+  if (NU_ROWS != 12 || EARLY_ROWS != 13 || GAIN_W > GAIN_T_W) begin : g_mac_rows_check
+    $error("the multiply-add trees take twelve and thirteen rows and an 18-bit gain");
   end
 
 endmodule
