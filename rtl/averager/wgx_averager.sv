@@ -189,36 +189,29 @@ module wgx_averager
   assign avail = in_r.data_count - COUNT_W'(dist_now);
   assign last_period = (periods_done_r == periods_last_r);
   assign add_count = (last_period && room_r < PERIOD_W'(avail)) ? COUNT_W'(room_r) : avail;
+  assign wrap = (PERIOD_W'(add_count) >= room_r);
   assign before_count = wrap ? COUNT_W'(room_r) : add_count;
   assign pass_end = take && last_period && wrap;
   assign all_passes = pass_end && ({1'b0, pass_r} == phases_r - 3'd1);
   assign extra = avail - add_count;
 
-  // Wrap flag, next room and next position for every count of lanes added,
-  // formed from registers alone and selected late by the count. The tables
-  // cover every value of a count, and the entries past LANES repeat the last
-  // one, so that no read passes the end.
+  // Next room and position for every count of lanes added, formed from
+  // registers alone and selected late. The tables cover every value of a
+  // count, and the entries past LANES repeat the last one, so that no read
+  // passes the end.
   logic [COUNTS-1:0][PERIOD_W-1:0] room_less;
   logic [COUNTS-1:0][PERIOD_W-1:0] room_wrap;
   logic [COUNTS-1:0][   POS_W-1:0] due_plus;
-  logic [COUNTS-1:0]               room_within;
-  logic [COUNTS-1:0][PERIOD_W-1:0] room_step;
-  logic [COUNTS-1:0][   POS_W-1:0] due_step;
 
   always_comb begin
     logic [COUNT_W-1:0] added;
     for (int k = 0; k < COUNTS; k++) begin
-      added          = (k > LANES) ? COUNT_W'(LANES) : COUNT_W'(k);
-      room_less[k]   = room_r - PERIOD_W'(added);
-      room_wrap[k]   = period_r + room_r - PERIOD_W'(added);
-      due_plus[k]    = due_r + POS_W'(added);
-      room_within[k] = (room_r <= PERIOD_W'(k));
-      room_step[k]   = room_within[k] ? room_wrap[k] : room_less[k];
-      due_step[k]    = room_within[k] ? POS_W'(added - COUNT_W'(room_r)) : due_plus[k];
+      added        = (k > LANES) ? COUNT_W'(LANES) : COUNT_W'(k);
+      room_less[k] = room_r - PERIOD_W'(added);
+      room_wrap[k] = period_r + room_r - PERIOD_W'(added);
+      due_plus[k]  = due_r + POS_W'(added);
     end
   end
-
-  assign wrap = room_within[avail];
 
   // Position of the next data lane against the one due, modulo P
   assign dist_less = {1'b0, PERIOD_W'(dist_now)} - (PERIOD_W + 1)'(in_r.data_count);
@@ -309,10 +302,13 @@ module wgx_averager
         if (take) begin
           engaged_r <= !in_r.last;
           dist_r    <= '0;
-          due_r     <= due_step[avail];
-          room_r    <= room_step[avail];
           if (wrap) begin
+            due_r          <= POS_W'(add_count - COUNT_W'(room_r));
+            room_r         <= room_wrap[add_count];
             periods_done_r <= periods_done_r + 1'b1;
+          end else begin
+            due_r  <= due_plus[add_count];
+            room_r <= room_less[add_count];
           end
           if (pass_end) begin
             engaged_r      <= 1'b0;

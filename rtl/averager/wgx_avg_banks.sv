@@ -32,8 +32,6 @@ module wgx_avg_banks
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int RMW_STAGES = 3;
   localparam int HALF_W = 2 * ACC_W;
-  localparam int LOW_SUM_W = ACC_W / 2;
-  localparam int HIGH_SUM_W = ACC_W - LOW_SUM_W;
 
   // -------------------------------------------------------------------------
   // Entry FIFO
@@ -171,11 +169,6 @@ module wgx_avg_banks
     logic [     HALF_W-1:0] wdata_r;
     logic [      ACC_W-1:0] sum;
     logic                   high;
-    logic [      ACC_W-1:0] old_half;
-    logic [      ACC_W-1:0] addend;
-    logic [    LOW_SUM_W:0] low_sum;
-    logic [ HIGH_SUM_W-1:0] high_plain;
-    logic [ HIGH_SUM_W-1:0] high_carry;
 
     always_comb begin
       if (rd_req_valid_r) begin
@@ -187,15 +180,9 @@ module wgx_avg_banks
       end
     end
 
-    assign high       = op_r[2][b].row[ROW_W-2];
-    assign old_half   = high ? old_r[b][HALF_W-1:ACC_W] : old_r[b][ACC_W-1:0];
-    assign addend     = ACC_W'(op_r[2][b].sample);
-
-    // Carry-select sum
-    assign low_sum    = {1'b0, old_half[LOW_SUM_W-1:0]} + {1'b0, addend[LOW_SUM_W-1:0]};
-    assign high_plain = old_half[ACC_W-1:LOW_SUM_W] + addend[ACC_W-1:LOW_SUM_W];
-    assign high_carry = old_half[ACC_W-1:LOW_SUM_W] + addend[ACC_W-1:LOW_SUM_W] + 1'b1;
-    assign sum        = {low_sum[LOW_SUM_W] ? high_carry : high_plain, low_sum[LOW_SUM_W-1:0]};
+    assign high = op_r[2][b].row[ROW_W-2];
+    assign sum  = (high ? old_r[b][HALF_W-1:ACC_W] : old_r[b][ACC_W-1:0]) +
+                  ACC_W'(op_r[2][b].sample);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
