@@ -93,17 +93,20 @@ in this repository.
        measured frequency, which also preloads the integrator.
      - tb.timing_low_slow, timing_low_fast, timing_high_slow and
        timing_high_fast at the ports through the timing probe (worst
-       0.014 T); timing_phase_sweep (worst 0.029 T at 2.56 Gb/s);
-       timing_loop fails in 1 of 27 gates with 0.033 T at 3.6 Gb/s +0.2 %
-       and is a known issue
+       0.014 T); timing_loop (0 of 27 gates above 0.03 T, worst 0.028 T at
+       3.6 Gb/s); timing_phase_sweep (0 of 27, worst 0.029 T at 2.56 Gb/s).
+       The margin is of the order of the zero-phase start's noise, and
+       further seeds outside the suite put 5 of 86 gates above 0.03 T
    * - R9
      - Lane sum, gain, 32-bit integrator add and clamp in one stage took
        about 3.0 ns against 2.083 ns.
      - Medium
      - Loop filter register holds the proportional term, the integrator
        follows a cycle later. Latency counted on the proportional path.
-     - timing_loop (loop latency 12 cycles); make synth (timing unit meets
-       480 MHz only with the synthesis aim lowered, see the README)
+     - timing_loop (loop latency 12 cycles); make synth (the loop filter
+       paths meet 480 MHz in the timing unit, integrator to NCO step
+       +35.6 ps; the unit as a whole misses by 142.5 ps on the zero-phase
+       start's preload product, see the README)
    * - R10
      - The user pattern locked only at position 0, so after an error burst
        the checker stayed unlocked for the rest of the gate, and an
@@ -212,9 +215,14 @@ engines themselves.
      - Longer sub-filters with one cubic in mu, computed ahead of the NCO,
        loop latency unchanged. Twelve taps were needed once the error that
        folds onto the equalizer's pass band was counted.
-     - timing_loop (interpolation error -42.8 dB at 3.6 Gb/s +0.2 %, -33.2 dB
-       at 2.7 Gb/s, which misses the -42 dB aim and is a known issue);
-       tb.snr_sweep, snr_sweep_mid, snr_sweep_high
+     - timing_loop (interpolation error -42.6 dB at 3.6 Gb/s +0.2 %, -33.2 dB
+       at 2.7 Gb/s, which misses the -42 dB aim and is a known issue; the
+       error there comes from readback between 0.45 and 0.5 of the sample
+       rate, and 48 taps still give -40.9 dB at 3.0 Gb/s by
+       ``gen_timing_tables.py --study``); tb.snr_sweep, snr_sweep_mid,
+       snr_sweep_3000, snr_sweep_3300 and snr_sweep_high (1.92 to
+       3.6 Gb/s, 12 to 30 dB, within 0.3 dB of the model's own band-limited
+       path); snr_sweep_pw20 fails at 30 dB on the model's aliasing floor
    * - R14
      - Average with four phases at 1.92 Gb/s -0.2 %: pass 3 is 1.5 input
        samples late, and a single carry left mu above one. A negative

@@ -791,18 +791,19 @@ doubled integral gain at T-sample 512 or 768 kept that slip and slipped in
 23 or 16 gates of the 3.6 Gb/s run with a drift error, so both gains end
 at T-sample 1024.
 
-With the gear the top-level tests make no slip. Both simulators gave the
-figures of the table.
+With the gear the top-level tests make no slip. The table gives the figures
+of the final sources in the Verilator run of make test, after the model
+moved its decision delay to main_tap - 1.
 
 ================= ================================ ================================
 Test              This design                      Model
 ================= ================================ ================================
-ber_long          646 errors, 13.32 dB, no slip    1,085 errors, 13.03 dB
-ber_short         58 errors, 13.31 dB              91 errors, 13.03 dB
+ber_long          629 errors, 13.32 dB, no slip    1,097 errors, 13.03 dB
+ber_short         52 errors, 13.30 dB              94 errors, 13.03 dB
 snr_sweep_high    12.01 dB in the 12 dB gate       12.11 dB
 ================= ================================ ================================
 
-ber_long counts 0.60 times the model's errors against the limit of 1.3, and
+ber_long counts 0.57 times the model's errors against the limit of 1.3, and
 snr_sweep_high reads 0.10 dB below the model against the limit of 0.3 dB,
 where the previous design read 11.26 dB after its slip.
 
@@ -830,18 +831,20 @@ Synthesis
 
 The unit was synthesized alone at the slow corner of ASAP7 with the port
 budgets on a virtual clock, at the default aim of 0.97 of the 480 MHz
-period. The netlist of the last run meets the clock, as the table shows.
+period (make synth). The netlist of the final sources misses the clock, as
+the table shows, although earlier runs of this design met it with +2.7 to
++36.3 ps and each path of the table met in the runs made for it.
 
 ============================= ==========================================
 Figure                        Value
 ============================= ==========================================
-Worst slack                   +18.7 ps
-Worst path                    u_ted.s1_y_r to u_ted.o_mm (MM error)
-Next paths                    +47.6 ps MM error, +48.6 ps early load
-                              turns, +58.7 ps drift product, +59.9 ps
-                              sub-filter total, +65.9 ps early load
-Cells                         89,655, of them 13,537 registers
-Area                          13,166 um2
+Worst slack                   -142.5 ps
+Worst path                    step_r to u_zps.preload_product_r
+Next paths                    -38.5 ps early load, -16.5 ps window sums,
+                              +14.7 ps D to the offset select, +19.0 ps
+                              sub-filter total, +35.6 ps integrator to
+                              the NCO step
+Cells                         93,102, of them 13,928 registers
 ============================= ==========================================
 
 The early load of the zero-phase start adds two multiply-adds on the second
@@ -898,12 +901,10 @@ Horner stage 3                 +61.5 ps       +20.0 ps
 
 Before the change the second and third Horner stages had +1.0 ps and
 +9.4 ps in the whole instance, and -15.7 ps and -66.7 ps in the next run
-with the same Horner sources. The second and third stages now keep a margin
-there. The first stage of the offset bank starts from the NCO's select,
-which has a fan-out of 31, and picks from a 14-word window before its
-multiply. It stays near zero in the whole instance (-40 ps to -18 ps over
-the last four runs), while paths of other units move by as much from run to
-run. Synthesis of the unit alone meets it with margin.
+with the same Horner sources. The first stage of the offset bank, which
+starts from the NCO's select with a fan-out of 31, missed by -40 ps to
+-18 ps in the whole instance until the Horner steps took prefix adders and
+rows of their own width, after which it had +86.7 ps.
 
 Earlier changes for 480 MHz are these:
 
