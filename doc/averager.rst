@@ -27,7 +27,8 @@ wgx_avg_banks      Entry FIFO, 16 accumulator banks with read-modify-write,
 wgx_avg_xbar       Lanes of an entry onto the banks, split of a wrapping
                    entry
 wgx_avg_pattern    PRBS7, PRBS9 and PRBS11 generator and user pattern reader
-wgx_avg_corr       65 lag sums, running sum, saturation and peak search
+wgx_avg_corr       65 lag sums, running sum, saturation, sharpening and
+                   peak search
 wgx_avg_calc       Parabola peak, calculation sequence, shared adder and
                    multiplier
 wgx_avg_pw50       Half-peak crossings by bisection, PW50
@@ -152,8 +153,21 @@ step before into the parts above, and two cycles after the final read add the
 carries still held, so each add stays short.
 The running sum
 h_j(l) is kept in 48 bits, saturated to 32 bits and written to word
-(l + 32) x phases + j of a 260 x 32 memory (three macros). The largest h and
-its index, the first of equal values, are kept as the words are written.
+(l + 32) x phases + j of a 260 x 32 memory (three macros).
+
+Sharpening
+----------
+
+Once every phase is written, the memory is read back in order as h[0],
+h[0], h[1], ..., h[N-1], h[N-1], one word a cycle, so the repeated end
+samples of the interface's rule need no logic of their own. Each word is
+written over in place by h[n] + floor(3 (2 h[n] - h[n-1] - h[n+1]) / 2^s),
+with s = 5, 7 and 9 for four, two and one phases. The second difference,
+its triple and the saturated sum take one register stage each. A word is
+written at least six cycles after the last read request for it, so the reads always
+see the unsharpened sequence. The largest sharpened word and its index, the
+first of equal values, are kept as the words are written, and the pass
+takes N + 8 cycles.
 
 Peak and PW50
 =============
@@ -240,6 +254,7 @@ the cycles of each step after the last pass.
 Step                Cycles
 =================== =====================================================
 Correlation         phases x (P + about 200), user pattern 10 % more
+Sharpening          65 x phases + 8
 Output              about 5 a beat without backpressure
 Calculation         about 4,000, mostly the 2 x 16 bisection steps
 =================== =====================================================

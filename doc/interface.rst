@@ -582,6 +582,18 @@ held in 48 bits and written saturated to signed 32 bits. The responses are
 interleaved by phase into the sequence h[n] = h_j(l), n = (l + 32) * phases
 + j, whose sample n lies at t[n] = (l + j / phases) T.
 
+The sequence is then sharpened, because the offset stream's interpolator
+passes content above 0.4 of the ADC sample rate with less than unit gain
+and so widens narrow pulses. With phases = 2^k and N = 65 * phases, every
+h[n] is replaced by
+
+  h[n] + floor(3 * (2 * h[n] - h[n-1] - h[n+1]) / 2^(9 - 2k))
+
+saturated to signed 32 bits, where h[-1] = h[0], h[N] = h[N-1] and the
+neighbours are the values before sharpening. The gain is fixed and does not
+follow the channel rate. The transition response h below is the sharpened
+sequence.
+
 The peak is the largest h[n], the first one where several are equal, at
 index m. If m is the first or last index the results are zero and FLAGS bit
 3 is set. Otherwise a parabola through h[m-1], h[m] and h[m+1] gives the

@@ -18,6 +18,7 @@ WORD_MAX = (1 << 31) - 1
 FRACTION = 1 << 16
 BISECTIONS = 16
 QUARTERS = 4
+SHARPEN_GAIN = 3
 
 # Cycles from the T-sample that ends a pass to the first T-sample taken at the
 # next pass's quarter: the alignment line (DET_LATENCY + CHK_LATENCY = 264)
@@ -178,7 +179,7 @@ class Average:
     # Calculation
     # -----------------------------------------------------------------------
     def response(self):
-        """Transition response h[n], interleaved by phase, 48-bit sums or floats."""
+        """Transition response g[n], interleaved by phase, words or floats."""
         return transition_response(self.sums, self.signs, self.exact)
 
     def average_words(self):
@@ -191,7 +192,30 @@ class Average:
         return peak_and_width(self.response(), self.phases)
 
 
+def sharpen_shift(phases):
+    return 9 - 2 * (phases.bit_length() - 1)
+
+
+def sharpen(words, phases):
+    """g[n] = h[n] + floor(3 (2 h[n] - h[n-1] - h[n+1]) / 2^(9 - 2k)), ends repeated."""
+    shift = sharpen_shift(phases)
+    last = len(words) - 1
+    out = []
+    for n, value in enumerate(words):
+        before = words[max(n - 1, 0)]
+        after = words[min(n + 1, last)]
+        out.append(saturate_word(value + ((SHARPEN_GAIN * (2 * value - before - after)) >> shift)))
+    return out
+
+
 def transition_response(sums, signs, exact=True):
+    """Interleaved response of the averages.
+
+    Integer sums give the instance's words: h in 48 bits, saturated and
+    sharpened. Floating-point sums stand for ideal T-samples, which lack the
+    droop of the instance's offset interpolator that the sharpening offsets,
+    so h is returned as correlated.
+    """
     phases, period = sums.shape
     lags = np.arange(-LAG, LAG + 1)
     index = (np.arange(period)[:, None] - lags[None, :]) % period
@@ -209,6 +233,8 @@ def transition_response(sums, signs, exact=True):
             correlation = np.asarray(sums[j], dtype=np.float64) @ table
             for i, value in enumerate(np.cumsum(correlation)):
                 out[i * phases + j] = float(value)
+    if exact:
+        return sharpen([saturate_word(v) for v in out], phases)
     return out
 
 

@@ -446,6 +446,8 @@ module wgx_averager
   logic                       corr_rd_valid;
   logic        [  PASS_W-1:0] corr_rd_phase;
   logic        [   POS_W-1:0] corr_rd_pos;
+  logic                       corr_h_ren;
+  logic        [H_ADDR_W-1:0] corr_h_raddr;
   logic signed [   ACC_W-1:0] peak_value;
   logic        [H_ADDR_W-1:0] peak_index;
 
@@ -458,6 +460,7 @@ module wgx_averager
       .i_abort     (abort),
       .i_period    (period_r),
       .i_phases    (phases_r),
+      .i_shift     (phase_shift_r),
       .o_done      (corr_done),
       .o_pat_start (pattern_start),
       .o_pat_ready (pattern_ready),
@@ -470,6 +473,9 @@ module wgx_averager
       .o_h_wen     (h_wen),
       .o_h_addr    (h_waddr),
       .o_h_data    (h_wdata),
+      .o_h_ren     (corr_h_ren),
+      .o_h_raddr   (corr_h_raddr),
+      .i_h_data    (h_rdata),
       .o_peak_value(peak_value),
       .o_peak_index(peak_index)
   );
@@ -515,8 +521,8 @@ module wgx_averager
   assign rd_valid = corr_rd_valid || out_rd_valid;
   assign rd_phase = corr_rd_valid ? corr_rd_phase : out_rd_phase;
   assign rd_pos   = corr_rd_valid ? corr_rd_pos : out_rd_pos;
-  assign h_ren    = out_h_ren || calc_h_ren;
-  assign h_raddr  = out_h_ren ? out_h_raddr : calc_h_raddr;
+  assign h_ren    = corr_h_ren || out_h_ren || calc_h_ren;
+  assign h_raddr  = corr_h_ren ? corr_h_raddr : out_h_ren ? out_h_raddr : calc_h_raddr;
 
   // -------------------------------------------------------------------------
   // Peak and PW50

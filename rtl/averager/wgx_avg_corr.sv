@@ -13,6 +13,7 @@ module wgx_avg_corr
     input  logic                i_abort,
     input  logic [PERIOD_W-1:0] i_period,
     input  logic [         2:0] i_phases,
+    input  logic [         1:0] i_shift,
     output logic                o_done,
 
     // Pattern bits
@@ -27,10 +28,13 @@ module wgx_avg_corr
     output logic [ POS_W-1:0] o_rd_pos,
     input  logic [ ACC_W-1:0] i_rd_data,
 
-    // Transition response
+    // Transition response, data three cycles after the read request
     output logic                       o_h_wen,
     output logic        [H_ADDR_W-1:0] o_h_addr,
     output logic        [   ACC_W-1:0] o_h_data,
+    output logic                       o_h_ren,
+    output logic        [H_ADDR_W-1:0] o_h_raddr,
+    input  logic        [   ACC_W-1:0] i_h_data,
     output logic signed [   ACC_W-1:0] o_peak_value,
     output logic        [H_ADDR_W-1:0] o_peak_index
 );
@@ -46,8 +50,10 @@ module wgx_avg_corr
   localparam int MID_W = 13;
   localparam int HIGH_W = LAG_SUM_W - LOW_W - MID_W;
   localparam int READ_LATENCY = 3;
+  localparam int SHARP_W = ACC_W + 3;
+  localparam int TRIPLE_W = ACC_W + 4;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     C_IDLE,
     C_PRELOAD,
     C_RUN,
@@ -55,7 +61,9 @@ module wgx_avg_corr
     C_CARRY,
     C_SUM,
     C_SUM_END,
-    C_TAIL
+    C_TAIL,
+    C_SHARPEN,
+    C_SHARPEN_END
   } corr_state_e;
 
   corr_state_e                                state_r;
@@ -88,6 +96,30 @@ module wgx_avg_corr
   logic        [    H_ADDR_W-1:0]             h_index_r;
   logic                                       peak_seen_r;
   logic                                       better;
+
+  // Sharpening
+  logic        [    H_ADDR_W-1:0]             h_last_r;
+  logic        [             3:0]             sharp_shift_r;
+  logic        [    H_ADDR_W-1:0]             issue_count_r;
+  logic        [    H_ADDR_W-1:0]             raddr_r;
+  logic                                       issue_last;
+  logic        [READ_LATENCY-1:0]             sharp_rd_r;
+  logic                                       arrival;
+  logic        [             1:0]             seen_r;
+  logic signed [       ACC_W-1:0]             next_r;
+  logic signed [       ACC_W-1:0]             this_r;
+  logic                                       diff_valid_r;
+  logic signed [     SHARP_W-1:0]             diff_r;
+  logic signed [       ACC_W-1:0]             diff_h_r;
+  logic                                       triple_valid_r;
+  logic signed [    TRIPLE_W-1:0]             triple_r;
+  logic signed [       ACC_W-1:0]             triple_h_r;
+  logic signed [       ACC_W+1:0]             sharp_sum;
+  logic                                       sharp_valid_r;
+  logic signed [       ACC_W-1:0]             sharp_r;
+  logic        [    H_ADDR_W-1:0]             sharp_index_r;
+  logic        [    H_ADDR_W-1:0]             sharp_next_r;
+  logic                                       sharp_busy;
 
   // -------------------------------------------------------------------------
   // Sequence
@@ -160,6 +192,16 @@ module wgx_avg_corr
         end
         C_TAIL: begin
           if (!run_valid_r && !h_valid_r) begin
+            state_r <= C_SHARPEN;
+          end
+        end
+        C_SHARPEN: begin
+          if (issue_last) begin
+            state_r <= C_SHARPEN_END;
+          end
+        end
+        C_SHARPEN_END: begin
+          if (!sharp_busy) begin
             state_r <= C_IDLE;
           end
         end
@@ -275,21 +317,16 @@ module wgx_avg_corr
   localparam logic signed [SUM_W-1:0] H_MIN = -H_MAX - 1;
 
   assign h_value = (run_r > H_MAX) ? ACC_W'(H_MAX) : (run_r < H_MIN) ? ACC_W'(H_MIN) : ACC_W'(run_r);
-  assign better  = !peak_seen_r || (h_r > o_peak_value) ||
-                   (h_r == o_peak_value && h_index_r < o_peak_index);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r        <= '0;
-      run_valid_r  <= 1'b0;
-      run_index_r  <= '0;
-      index_r      <= '0;
-      h_valid_r    <= 1'b0;
-      h_r          <= '0;
-      h_index_r    <= '0;
-      peak_seen_r  <= 1'b0;
-      o_peak_value <= '0;
-      o_peak_index <= '0;
+      run_r       <= '0;
+      run_valid_r <= 1'b0;
+      run_index_r <= '0;
+      index_r     <= '0;
+      h_valid_r   <= 1'b0;
+      h_r         <= '0;
+      h_index_r   <= '0;
     end else begin
       run_valid_r <= summing;
       h_valid_r   <= run_valid_r;
@@ -304,21 +341,115 @@ module wgx_avg_corr
         run_index_r <= index_r;
         index_r     <= index_r + H_ADDR_W'(i_phases);
       end
+    end
+  end
 
-      if (i_start) begin
-        peak_seen_r <= 1'b0;
-      end else if (h_valid_r && better) begin
-        peak_seen_r  <= 1'b1;
-        o_peak_value <= h_r;
-        o_peak_index <= h_index_r;
+  // -------------------------------------------------------------------------
+  // Sharpening and peak
+  // -------------------------------------------------------------------------
+  // h is read back as h[0], h[0], h[1], ..., h[N-1], h[N-1], so the ends
+  // repeat without a case of their own. Each word is written over in place
+  // six cycles or more after its last read, so no read sees a sharpened word.
+  assign issue_last = (issue_count_r == h_last_r + H_ADDR_W'(2));
+  assign arrival    = sharp_rd_r[READ_LATENCY-1];
+  assign sharp_busy = (sharp_rd_r != '0) || diff_valid_r || triple_valid_r || sharp_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h_last_r      <= '0;
+      sharp_shift_r <= '0;
+      issue_count_r <= '0;
+      raddr_r       <= '0;
+    end else if (i_start) begin
+      h_last_r      <= H_ADDR_W'((LAGS << i_shift) - 1);
+      sharp_shift_r <= 4'd9 - {1'b0, i_shift, 1'b0};
+      issue_count_r <= '0;
+      raddr_r       <= '0;
+    end else if (state_r == C_SHARPEN) begin
+      issue_count_r <= issue_count_r + 1'b1;
+      if (issue_count_r != '0 && raddr_r != h_last_r) begin
+        raddr_r <= raddr_r + 1'b1;
       end
     end
   end
 
-  assign o_h_wen  = h_valid_r;
-  assign o_h_addr = h_index_r;
-  assign o_h_data = h_r;
-  assign o_done   = (state_r == C_TAIL) && !run_valid_r && !h_valid_r;
+  // h + floor(3 (2 h - h_before - h_after) / 2^shift)
+  assign sharp_sum = $signed(
+      {triple_h_r[ACC_W-1], triple_h_r[ACC_W-1], triple_h_r}
+  ) + (ACC_W + 2)'(triple_r >>> sharp_shift_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sharp_rd_r     <= '0;
+      seen_r         <= '0;
+      next_r         <= '0;
+      this_r         <= '0;
+      diff_valid_r   <= 1'b0;
+      diff_r         <= '0;
+      diff_h_r       <= '0;
+      triple_valid_r <= 1'b0;
+      triple_r       <= '0;
+      triple_h_r     <= '0;
+      sharp_valid_r  <= 1'b0;
+      sharp_r        <= '0;
+      sharp_index_r  <= '0;
+      sharp_next_r   <= '0;
+    end else if (i_start || i_abort) begin
+      sharp_rd_r     <= '0;
+      seen_r         <= '0;
+      diff_valid_r   <= 1'b0;
+      triple_valid_r <= 1'b0;
+      sharp_valid_r  <= 1'b0;
+      sharp_next_r   <= '0;
+    end else begin
+      sharp_rd_r <= {sharp_rd_r[READ_LATENCY-2:0], o_h_ren};
+
+      if (arrival) begin
+        next_r <= $signed(i_h_data);
+        this_r <= next_r;
+        seen_r <= {seen_r[0], 1'b1};
+      end
+      diff_valid_r <= arrival && seen_r[1];
+      diff_r <= (SHARP_W'(next_r) <<< 1) - SHARP_W'(this_r) - SHARP_W'($signed(i_h_data));
+      diff_h_r <= next_r;
+
+      triple_valid_r <= diff_valid_r;
+      triple_r <= TRIPLE_W'(diff_r) + (TRIPLE_W'(diff_r) <<< 1);
+      triple_h_r <= diff_h_r;
+
+      sharp_valid_r <= triple_valid_r;
+      sharp_r       <= (sharp_sum > (ACC_W + 2)'(H_MAX)) ? ACC_W'(H_MAX) :
+                       (sharp_sum < (ACC_W + 2)'(H_MIN)) ? ACC_W'(H_MIN) : ACC_W'(sharp_sum);
+      if (triple_valid_r) begin
+        sharp_index_r <= sharp_next_r;
+        sharp_next_r  <= sharp_next_r + 1'b1;
+      end
+    end
+  end
+
+  assign better = !peak_seen_r || (sharp_r > o_peak_value) ||
+                  (sharp_r == o_peak_value && sharp_index_r < o_peak_index);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peak_seen_r  <= 1'b0;
+      o_peak_value <= '0;
+      o_peak_index <= '0;
+    end else if (i_start) begin
+      peak_seen_r <= 1'b0;
+    end else if (sharp_valid_r && better) begin
+      peak_seen_r  <= 1'b1;
+      o_peak_value <= sharp_r;
+      o_peak_index <= sharp_index_r;
+    end
+  end
+
+  assign o_h_ren   = (state_r == C_SHARPEN);
+  assign o_h_raddr = raddr_r;
+  assign o_h_wen   = h_valid_r || sharp_valid_r;
+  assign o_h_addr  = sharp_valid_r ? sharp_index_r : h_index_r;
+  assign o_h_data  = sharp_valid_r ? sharp_r : h_r;
+  assign o_done    = (state_r == C_SHARPEN_END) && !sharp_busy;
 
   // -------------------------------------------------------------------------
   // Assertions
@@ -326,5 +457,7 @@ module wgx_avg_corr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> !summing);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shift_in |-> !step_valid_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == C_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(h_valid_r && sharp_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_h_ren |-> !h_valid_r && !run_valid_r);
 
 endmodule

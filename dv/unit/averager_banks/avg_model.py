@@ -152,6 +152,16 @@ def wrap48(value):
     return value - (1 << 48) if value >> 47 else value
 
 
+def sharpen(h, phases):
+    shift = {1: 9, 2: 7, 4: 5}[phases]
+    last = len(h) - 1
+    g = []
+    for n, value in enumerate(h):
+        bend = 2 * value - h[max(n - 1, 0)] - h[min(n + 1, last)]
+        g.append(sat32(value + ((3 * bend) >> shift)))
+    return g
+
+
 def correlate(acc, bits, phases):
     period = len(bits)
     nrz = [1 if b else -1 for b in bits]
@@ -163,7 +173,7 @@ def correlate(acc, bits, phases):
             c = wrap48(sum(acc[j][p] * nrz[(p - lag) % period] for p in range(period)))
             run = wrap48(run + c)
             h[k * phases + j] = sat32(run)
-    return h
+    return sharpen(h, phases)
 
 
 # ---------------------------------------------------------------------------
