@@ -587,7 +587,7 @@ passes content above 0.4 of the ADC sample rate with less than unit gain
 and so widens narrow pulses. With phases = 2^k and N = 65 * phases, every
 h[n] is replaced by
 
-  h[n] + floor(3 * (2 * h[n] - h[n-1] - h[n+1]) / 2^(9 - 2k))
+  h[n] + floor(5 * (2 * h[n] - h[n-1] - h[n+1]) / 2^(10 - 2k))
 
 saturated to signed 32 bits, where h[-1] = h[0], h[N] = h[N-1] and the
 neighbours are the values before sharpening. The gain is fixed and does not

@@ -18,7 +18,7 @@ WORD_MAX = (1 << 31) - 1
 FRACTION = 1 << 16
 BISECTIONS = 16
 QUARTERS = 4
-SHARPEN_GAIN = 3
+SHARPEN_GAIN = 5
 
 # Cycles from the T-sample that ends a pass to the first T-sample taken at the
 # next pass's quarter: the alignment line (DET_LATENCY + CHK_LATENCY = 264)
@@ -193,11 +193,11 @@ class Average:
 
 
 def sharpen_shift(phases):
-    return 9 - 2 * (phases.bit_length() - 1)
+    return 10 - 2 * (phases.bit_length() - 1)
 
 
 def sharpen(words, phases):
-    """g[n] = h[n] + floor(3 (2 h[n] - h[n-1] - h[n+1]) / 2^(9 - 2k)), ends repeated."""
+    """g[n] = h[n] + floor(5 (2 h[n] - h[n-1] - h[n+1]) / 2^(10 - 2k)), ends repeated."""
     shift = sharpen_shift(phases)
     last = len(words) - 1
     out = []

@@ -51,7 +51,7 @@ module wgx_avg_corr
   localparam int HIGH_W = LAG_SUM_W - LOW_W - MID_W;
   localparam int READ_LATENCY = 3;
   localparam int SHARP_W = ACC_W + 3;
-  localparam int TRIPLE_W = ACC_W + 4;
+  localparam int SCALED_W = ACC_W + 5;
 
   typedef enum logic [3:0] {
     C_IDLE,
@@ -111,9 +111,9 @@ module wgx_avg_corr
   logic                                       diff_valid_r;
   logic signed [     SHARP_W-1:0]             diff_r;
   logic signed [       ACC_W-1:0]             diff_h_r;
-  logic                                       triple_valid_r;
-  logic signed [    TRIPLE_W-1:0]             triple_r;
-  logic signed [       ACC_W-1:0]             triple_h_r;
+  logic                                       scaled_valid_r;
+  logic signed [    SCALED_W-1:0]             scaled_r;
+  logic signed [       ACC_W-1:0]             scaled_h_r;
   logic signed [       ACC_W+1:0]             sharp_sum;
   logic                                       sharp_valid_r;
   logic signed [       ACC_W-1:0]             sharp_r;
@@ -352,7 +352,7 @@ module wgx_avg_corr
   // six cycles or more after its last read, so no read sees a sharpened word.
   assign issue_last = (issue_count_r == h_last_r + H_ADDR_W'(2));
   assign arrival    = sharp_rd_r[READ_LATENCY-1];
-  assign sharp_busy = (sharp_rd_r != '0) || diff_valid_r || triple_valid_r || sharp_valid_r;
+  assign sharp_busy = (sharp_rd_r != '0) || diff_valid_r || scaled_valid_r || sharp_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -362,7 +362,7 @@ module wgx_avg_corr
       raddr_r       <= '0;
     end else if (i_start) begin
       h_last_r      <= H_ADDR_W'((LAGS << i_shift) - 1);
-      sharp_shift_r <= 4'd9 - {1'b0, i_shift, 1'b0};
+      sharp_shift_r <= 4'd10 - {1'b0, i_shift, 1'b0};
       issue_count_r <= '0;
       raddr_r       <= '0;
     end else if (state_r == C_SHARPEN) begin
@@ -373,10 +373,10 @@ module wgx_avg_corr
     end
   end
 
-  // h + floor(3 (2 h - h_before - h_after) / 2^shift)
+  // h + floor(5 (2 h - h_before - h_after) / 2^shift)
   assign sharp_sum = $signed(
-      {triple_h_r[ACC_W-1], triple_h_r[ACC_W-1], triple_h_r}
-  ) + (ACC_W + 2)'(triple_r >>> sharp_shift_r);
+      {scaled_h_r[ACC_W-1], scaled_h_r[ACC_W-1], scaled_h_r}
+  ) + (ACC_W + 2)'(scaled_r >>> sharp_shift_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -387,9 +387,9 @@ module wgx_avg_corr
       diff_valid_r   <= 1'b0;
       diff_r         <= '0;
       diff_h_r       <= '0;
-      triple_valid_r <= 1'b0;
-      triple_r       <= '0;
-      triple_h_r     <= '0;
+      scaled_valid_r <= 1'b0;
+      scaled_r       <= '0;
+      scaled_h_r     <= '0;
       sharp_valid_r  <= 1'b0;
       sharp_r        <= '0;
       sharp_index_r  <= '0;
@@ -398,7 +398,7 @@ module wgx_avg_corr
       sharp_rd_r     <= '0;
       seen_r         <= '0;
       diff_valid_r   <= 1'b0;
-      triple_valid_r <= 1'b0;
+      scaled_valid_r <= 1'b0;
       sharp_valid_r  <= 1'b0;
       sharp_next_r   <= '0;
     end else begin
@@ -413,14 +413,14 @@ module wgx_avg_corr
       diff_r <= (SHARP_W'(next_r) <<< 1) - SHARP_W'(this_r) - SHARP_W'($signed(i_h_data));
       diff_h_r <= next_r;
 
-      triple_valid_r <= diff_valid_r;
-      triple_r <= TRIPLE_W'(diff_r) + (TRIPLE_W'(diff_r) <<< 1);
-      triple_h_r <= diff_h_r;
+      scaled_valid_r <= diff_valid_r;
+      scaled_r <= SCALED_W'(diff_r) + (SCALED_W'(diff_r) <<< 2);
+      scaled_h_r <= diff_h_r;
 
-      sharp_valid_r <= triple_valid_r;
+      sharp_valid_r <= scaled_valid_r;
       sharp_r       <= (sharp_sum > (ACC_W + 2)'(H_MAX)) ? ACC_W'(H_MAX) :
                        (sharp_sum < (ACC_W + 2)'(H_MIN)) ? ACC_W'(H_MIN) : ACC_W'(sharp_sum);
-      if (triple_valid_r) begin
+      if (scaled_valid_r) begin
         sharp_index_r <= sharp_next_r;
         sharp_next_r  <= sharp_next_r + 1'b1;
       end

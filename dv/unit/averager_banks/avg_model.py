@@ -153,12 +153,12 @@ def wrap48(value):
 
 
 def sharpen(h, phases):
-    shift = {1: 9, 2: 7, 4: 5}[phases]
+    shift = {1: 10, 2: 8, 4: 6}[phases]
     last = len(h) - 1
     g = []
     for n, value in enumerate(h):
         bend = 2 * value - h[max(n - 1, 0)] - h[min(n + 1, last)]
-        g.append(sat32(value + ((3 * bend) >> shift)))
+        g.append(sat32(value + ((5 * bend) >> shift)))
     return g
 
 
