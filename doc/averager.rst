@@ -161,9 +161,9 @@ Sharpening
 Once every phase is written, the memory is read back in order as h[0],
 h[0], h[1], ..., h[N-1], h[N-1], one word a cycle, so the repeated end
 samples of the interface's rule need no logic of their own. Each word is
-written over in place by h[n] + floor(3 (2 h[n] - h[n-1] - h[n+1]) / 2^s),
-with s = 5, 7 and 9 for four, two and one phases. The second difference,
-its triple and the saturated sum take one register stage each. A word is
+written over in place by h[n] + floor(5 (2 h[n] - h[n-1] - h[n+1]) / 2^s),
+with s = 6, 8 and 10 for four, two and one phases. The second difference,
+five times it and the saturated sum take one register stage each. A word is
 written at least six cycles after the last read request for it, so the reads always
 see the unsharpened sequence. The largest sharpened word and its index, the
 first of equal values, are kept as the words are written, and the pass
@@ -202,6 +202,53 @@ crossing, and a cubic point beyond an end repeats the end sample. The model
 beside the unit test computes the same integers and checks each result
 against a floating-point calculation on the same h, within 2^-12 T in time
 and the larger of 2^-16 of H and one half in value.
+
+Accuracy
+========
+
+The PW50 tests average 64 periods of PRBS9 at four phases and 30 dB readback
+SNR, and the instance must read within 2 % of the model's PW50/T, which takes
+ideal T-samples. Before the sharpening, pw50_high_15 (3.6 Gb/s, density 1.5)
+read 2.5 % wide. Its error is split below by running the model's own
+floating-point calculation, without sharpening, on three sets of averages.
+
+=== ====================================================== ======= =======
+Set Averages                                               PW50/T  Error
+=== ====================================================== ======= =======
+a   Written by the instance                                1.81276 +2.49 %
+b   Model, T-samples by the instance's Farrow coefficients 1.81334 +2.52 %
+c   Model, ideal interpolation                             1.76871 0
+=== ====================================================== ======= =======
+
+Sets a and b agree, so the accumulation and correlation lose nothing and the
+error is the offset interpolator's. Averaged over the sweep of mu that a bit
+period off the sample grid gives, its response is within 1.3 % of unity up
+to 0.35 of the sample rate and falls to 0.97 at 0.4, 0.72 at 0.45 and 0.34
+at 0.5. Narrow pulses at the top rate carry enough content there to widen.
+
+The sharpening has the response 1 + (5 phases^2 / 512) (1 - cos(2 pi f T /
+phases)), with f in cycles per sample and T in samples, which is the same
+at low frequencies for every number of phases. It does not know the channel
+rate, and at 1.92 Gb/s it also narrows pulses that the interpolator hardly
+widened. The gain 5/64 is therefore the one with the smallest largest error
+over the PW50 tests. The readings of the instance before and after the
+sharpening are listed below, each against the model's PW50/T. At 1.92 Gb/s
+the error changes sign and reaches 1.66 %, which is the price of one gain
+for every rate.
+
+============= ========= ======= ======== ======== ========
+Test          Rate Gb/s Density Model    Before   After
+============= ========= ======= ======== ======== ========
+pw50_low_15   1.92      1.5     1.47405  +1.06 %  -1.16 %
+pw50_low_20   1.92      2.0     2.00239  -0.00 %  -1.37 %
+pw50_low_25   1.92      2.5     2.49392  +0.38 %  -0.46 %
+pw50_low_30   1.92      3.0     2.98965  +0.07 %  -0.57 %
+pw50_high_15  3.6       1.5     1.76871  +2.49 %  +1.63 %
+pw50_high_20  3.6       2.0     2.10633  +1.78 %  +0.94 %
+pw50_high_25  3.6       2.5     2.51799  +0.98 %  +0.25 %
+pw50_high_30  3.6       3.0     2.99003  +0.30 %  -0.30 %
+pw50_off_grid 1.92      1.5     1.48627  +0.64 %  -1.66 %
+============= ========= ======= ======== ======== ========
 
 Output
 ======
