@@ -826,6 +826,53 @@ threshold of about 15.5 dB the score wanders, and the gear may switch on and
 off within the first 1024 T-samples. The end of the gear is fixed in the
 design and has no register.
 
+SNR Floor
+---------
+
+The model's SNR path takes the front-end output at the true T-instants
+through the cubic Farrow interpolator with the sub-filters of this unit, in
+floating point, and fits the equalizer taps by least squares on those
+T-samples. It used a band-limited interpolator before. On the PW50/T 2.0
+channel at 2.7 Gb/s that reference read 29.98 dB at 30 dB, while the instance
+read 30.34 dB with the same taps (snr_sweep_pw20). The causes were measured
+without noise on a 16,000-bit gate of that test's channel. The table lists
+the SNR of each path with the taps that the test programs and with taps
+fitted to the path itself.
+
+=============================================== =========== ===========
+Path                                            Test taps   Own taps
+=============================================== =========== ===========
+Band-limited, true T-instants                   32.74 dB    32.78 dB
+Band-limited, 0.03 to 0.1 T early or late       17.9 to     32.74 to
+                                                27.6 dB     32.83 dB
+Farrow sub-filters, true T-instants             33.74 dB    35.15 dB
+Band-limited, ADC samples not rounded                       33.23 dB
+Farrow sub-filters, ADC samples not rounded                 35.77 dB
+Readback at the T-instants, no ADC              31.19 dB    42.27 dB
+=============================================== =========== ===========
+
+The instance's own floor was 33.65 dB. Sampling phase is not the cause,
+because taps fitted at a phase up to 0.1 T off lose less than 0.1 dB, and
+the test's taps fall by 3 dB or more at 0.03 T off. Equalizer convergence is
+not the cause either, because the test holds the taps fixed. Aliasing sets
+the floor, since the same readback taken at the T-instants without sampling
+reaches 42.3 dB. The unfiltered readback above the ADC Nyquist frequency
+folds to just below it, where the sub-filters roll off, so the Farrow path
+passes less of the aliased power than a band-limited one. With the test's
+taps the Farrow path reads 33.74 dB against the instance's 33.65 dB.
+
+The table compares the test in Verilator with the previous model and with
+the present one, whose taps and noise levels are fitted on the Farrow path.
+
+================ ============================= =============================
+SNR target       Band-limited model            Farrow model
+================ ============================= =============================
+12 dB            11.82 dB, model 11.98 dB      11.87 dB, model 11.98 dB
+18 dB            17.92 dB, model 18.09 dB      17.95 dB, model 18.08 dB
+24 dB            24.03 dB, model 24.09 dB      23.99 dB, model 24.11 dB
+30 dB            30.34 dB, model 29.98 dB      29.91 dB, model 30.05 dB
+================ ============================= =============================
+
 Synthesis
 ---------
 

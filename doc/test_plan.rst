@@ -114,8 +114,8 @@ short_gates,
 lock_fail_user
 lock_fail_sync_gap     A gate without a mark inside a run of gates without lock
 slip_unresolved        FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
-snr_sweep_mid,         SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's own
-snr_sweep_high         band-limited interpolation
+snr_sweep_mid,         SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's
+snr_sweep_high         floating-point path through the timing unit's sub-filters
 snr_sweep_3000         SNR from 12 to 30 dB at 3.0 Gb/s and PW50/T 2.5, where the
                        interpolation error is near its largest
 snr_sweep_3300         SNR from 12 to 30 dB at 3.3 Gb/s and PW50/T 2.5

@@ -131,12 +131,13 @@ def fit_gate(samples, bit_times, bits, levels, delay, skip=200, dc=0.0, asym=0):
 
     The SNR follows the instance's arithmetic: front-end output, T-samples
     and equalizer output are rounded to integers, and e = y - yhat over the
-    data bits from `skip` on.
+    data bits from `skip` on. T-samples come from the timing unit's Farrow
+    sub-filters at the true T-instants.
     """
     levels = np.asarray(levels, dtype=np.float64)
     desired = reference.ideal_output(bits, levels)
     unity = frontend(samples, FE_UNITY, dc, asym)
-    x = reference.interpolate_sinc(unity, bit_times)
+    x = reference.interpolate_farrow(unity, bit_times)
     matrix = causal_matrix(x, delay)[skip:-skip]
     taps, *_ = np.linalg.lstsq(matrix, desired[skip:-skip], rcond=None)
     gain = taps[MAIN_TAP]
@@ -151,7 +152,7 @@ def snr_with(samples, bit_times, bits, levels, delay, fe_gain, codes, skip=200, 
     """SNR of a gate equalized with the given gain and taps, in the instance's arithmetic."""
     desired = reference.ideal_output(bits, np.asarray(levels, dtype=np.float64))
     fe = frontend(samples, fe_gain, dc, asym)
-    t_samples = np.clip(np.rint(reference.interpolate_sinc(fe, bit_times)), -512, 511)
+    t_samples = np.clip(np.rint(reference.interpolate_farrow(fe, bit_times)), -512, 511)
     y = np.clip(np.rint(causal_matrix(t_samples, delay) @ (np.asarray(codes) / TAP_UNITY)),
                 -512, 511)
     error = (y - desired)[skip:-8]

@@ -278,11 +278,11 @@ def noise_for_gate_snr(config, levels, delay, snr_target_db, bits=16000, iterati
 def snr_case(build_dir, rate, pw50, seed):
     """SNR from the record's ENERGY and MSE against the model's, 12 to 30 dB.
 
-    The model interpolates at the true T-instants with its own band-limited
-    interpolator, so the instance's interpolation loss shows as a lower SNR.
-    Noise is band-limited so that it passes any good interpolator alike, taps
-    are fixed at the model's least-squares values for each gate, and the gain
-    loop is off.
+    The model interpolates at the true T-instants with the timing unit's
+    sub-filters in floating point, so the instance's timing and fixed-point
+    losses show as a lower SNR. Noise is band-limited so that it passes the
+    sub-filters unchanged, taps are fixed at the model's least-squares values
+    for each gate, and the gain loop is off.
     """
     targets_db = (12.0, 18.0, 24.0, 30.0)
     bench = Bench(rate=rate, pw50=pw50, amplitude=80.0, noise_rms=0.3, seed=seed)

@@ -2,6 +2,10 @@
 # reference.py  Floating-point equalizer, Viterbi detector and SNR
 # ---------------------------------------------------------------------------
 
+import functools
+import os
+import sys
+
 import numpy as np
 
 import channel
@@ -41,6 +45,35 @@ def interpolate_sinc(wave, times, half=32, beta=10.0):
     window = np.kaiser(2 * half + 1, beta)
     weight = np.sinc(distance) * np.interp(distance, np.arange(-half, half + 1), window)
     return np.sum(wave[index] * weight, axis=1)
+
+
+@functools.lru_cache(maxsize=1)
+def farrow_taps():
+    """Sub-filter taps h_j[m] of the timing unit, in samples, from their generator."""
+    scripts = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "scripts")
+    if scripts not in sys.path:
+        sys.path.insert(0, scripts)
+    import gen_timing_tables as tables
+    coef = tables.quantize(tables.design_farrow()).astype(np.float64)
+    return coef / (1 << tables.COEF_FRAC), tables.FIRST_TAP
+
+
+def interpolate_farrow(wave, times):
+    """Cubic Farrow interpolation with the timing unit's sub-filters, in floating point.
+
+    The sample at b + mu is ((v_3 mu + v_2) mu + v_1) mu + v_0, with
+    v_j = sum h_j[m] x[b + first + m]. The taps roll off near the ADC Nyquist
+    frequency, where an unfiltered channel aliases, so this path and not the
+    band-limited one gives the SNR floor the instance reaches.
+    """
+    coef, first = farrow_taps()
+    times = np.asarray(times, dtype=np.float64)
+    base = np.floor(times).astype(np.int64)
+    mu = times - base
+    index = np.clip(base[:, None] + first + np.arange(coef.shape[1])[None, :], 0, len(wave) - 1)
+    window = np.asarray(wave, dtype=np.float64)[index]
+    v = window @ coef.T
+    return ((v[:, 3] * mu + v[:, 2]) * mu + v[:, 1]) * mu + v[:, 0]
 
 
 def t_samples(wave, times):
