@@ -734,6 +734,17 @@ Source  Name           Samples of an owned gate
 4       error          e of every T-sample of the gate, 12 bits
 ======= ============== ================================================
 
+Sources 2 to 4 count every T-sample that the timing unit emits in the gate,
+from the first one on. The T-samples before the zero-phase start's load are
+counted too. They are taken at the free-running phase, with the NCO stepping
+by nco_step from the gate's first input sample, and their e is formed against
+the detector's decisions, because the checker has not locked yet. These
+samples widen the distributions of a short gate, so a histogram of the
+settled path needs gates that are long against the zero-phase start. The
+Sample Path Arithmetic document gives the T-sample at which the load lands.
+Because the load may add or drop one T-sample, the count of a gate can
+differ by one from the bit cells it covers.
+
 After its last gate the unit writes the 256 bins, bin b at byte 4b, as 1,024
 bytes into the region and ends with DONE. The bins are clear again before the
 next histo can start. The gates counted include a gate cut short by an abort.

@@ -146,9 +146,10 @@ stream_regions         regions
 stream_truncated,      Region end and a port stalled for 1,500 cycles
 stream_overrun
 stream_behind_capture  Stream priority behind a capture drain at 60 % acceptance
-histo_adc,             Histograms of every source against the model, clamping, several
-histo_frontend,        gates
-histo_path
+histo_adc,             Histograms of the ADC and front-end sources against the model,
+histo_frontend         clamping, several gates
+histo_path             The path histograms on 4,300-T gates, with the model's T-samples
+                       before the zero-phase start's load at the free-running phase
 histo_path_settled     The path histograms on 16,000-T gates, judged from bit 300 of the
                        preamble on
 histo_beside_measures  A histogram beside running and queued measures with a new setup

@@ -656,8 +656,8 @@ def histo_path(build_dir):
     The model has no bit-exact interpolator, so each histogram is judged by
     its sample count (within one T-sample a gate), its mean and rms, and the largest distance
     between its distribution and the model's, with the bounds of the check.
-    Every model sample sits at its true T-instant, also before the zero-phase
-    start has set the phase.
+    The model takes the T-samples before the zero-phase start's load at the
+    free-running phase and every later one at its true T-instant.
     """
     return histo_path_case(build_dir, samples=4300, settled_only=False)
 
@@ -698,7 +698,7 @@ def histo_path_case(build_dir, samples, settled_only):
         gate_samples = []
         settled = []
         for info in owned:
-            path = data.path_samples(bench, stimulus, info, fe_gain, taps)
+            path = data.path_samples(bench, stimulus, info, fe_gain, taps, acquiring=True)
             gate_samples.append(path[key])
             first = max(info.preamble_bit + data.SETTLED_BITS - info.first_sample_bit, 0)
             settled.append(path[key][first:])
@@ -764,7 +764,7 @@ def check_histo_path(gen_dir, run_dir):
         distance = np.max(outside) / model.sum() if settled_only else whole
         print(f"check: {name} mean {mean_seen:.2f} (model {mean_model:.2f}) rms {rms_seen:.2f} "
               f"(model {rms_model:.2f}) distribution distance {distance:.3f} "
-              f"({whole:.3f} against every model sample at its true instant, "
+              f"({whole:.3f} against every model sample, "
               f"{model.sum() - settled.sum():.0f} samples before settling)")
         if abs(mean_seen - mean_model) > HISTO_MEAN_BINS:
             errors.append(f"{name}: mean bin {mean_seen:.2f}, model {mean_model:.2f}")

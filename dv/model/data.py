@@ -11,6 +11,7 @@ import channel
 import checker
 import reference
 import script as scr
+from bench import nco_step
 
 # ---------------------------------------------------------------------------
 # Constants of the interface
@@ -295,15 +296,60 @@ def t_instants(bench, info, offset_bits=0.0):
     return span + offset_bits * bench.config.bit_period
 
 
+# Zero-phase start at the reset value of TR_ZPS
+ZPS_START = 8
+ZPS_LEN = 48
+ZPS_SPACING = 96
+ZPS_LOAD_CYCLES = 12
+
+
+def zps_load_sample(bench):
+    """First T-sample of a gate that the zero-phase start's early load moves.
+
+    The load takes effect in the twelfth cycle after the one that holds the
+    last T-sample of the second window, and the T-samples before it are
+    taken on the free-running NCO from the gate's first sample.
+    """
+    step = nco_step(bench.config.rate_gbps) / float(1 << 28)
+    last = ZPS_START + ZPS_SPACING + ZPS_LEN - 1
+    cycle = int(np.floor(last * step / channel.LANES)) + ZPS_LOAD_CYCLES
+    return int(np.ceil(cycle * channel.LANES / step))
+
+
+def acquiring_instants(bench, info):
+    """Instants of every T-sample of a gate, those before the early load included.
+
+    Until the load the NCO runs from the gate's first sample at nco_step.
+    The load then moves the phase onto the true T-instants by less than half
+    a T, so a gate whose first true T-instant lies more than T / 2 after its
+    first sample gains one T-sample. Returns the instants and that count.
+    """
+    true = t_instants(bench, info)
+    step = nco_step(bench.config.rate_gbps) / float(1 << 28)
+    start = info.rise_cycle * channel.LANES
+    load = zps_load_sample(bench)
+    extra = int(true[0] - start > 0.5 * bench.config.bit_period)
+    free = start + np.arange(load) * step
+    return np.concatenate([free, true[load - extra:]]), extra
+
+
 def path_samples(bench, stimulus, info, fe_gain, taps, phase_bits=0.0, offset_bits=0.0,
-                 asym=0):
+                 asym=0, acquiring=False):
     """T-samples, equalizer output and error of a gate in the instance's formats.
 
     The interpolation is band-limited, so the instance's polynomial
     interpolator and its residual phase differ from it by a bounded amount.
+    With acquiring set, the T-samples before the zero-phase start's load are
+    taken at the free-running phase, and yhat of every T-sample comes from a
+    floating-point Viterbi detector on y, as the detector's decisions stand
+    in for the reference bits before lock.
     """
     fe = calibrate.frontend(stimulus.samples, fe_gain, 0.0, asym)
-    times = t_instants(bench, info, phase_bits)
+    if acquiring:
+        times, _ = acquiring_instants(bench, info)
+        times = times + phase_bits * bench.config.bit_period
+    else:
+        times = t_instants(bench, info, phase_bits)
     x = np.clip(np.rint(reference.interpolate_sinc(fe, times)), -512, 511)
     count = len(x)
     codes = np.asarray(taps, dtype=np.float64)
@@ -312,7 +358,10 @@ def path_samples(bench, stimulus, info, fe_gain, taps, phase_bits=0.0, offset_bi
         y[i:] += code * x[:count - i]
     y = np.clip(np.rint(y / calibrate.TAP_UNITY), -512, 511)
     levels = np.asarray(checker.target_levels(info.target, bench.setup), dtype=np.float64)
-    detected = np.asarray(bench.detected(info), dtype=np.float64)
+    if acquiring:
+        detected = reference.viterbi(y, levels).astype(np.float64)
+    else:
+        detected = np.asarray(bench.detected(info), dtype=np.float64)
     nrz = 2.0 * detected - 1.0
     yhat = np.zeros(count)
     for i, level in enumerate(levels):
