@@ -121,6 +121,12 @@ snr_sweep_3000         SNR from 12 to 30 dB at 3.0 Gb/s and PW50/T 2.5, where th
 snr_sweep_3300         SNR from 12 to 30 dB at 3.3 Gb/s and PW50/T 2.5
 snr_sweep_pw20         SNR from 12 to 30 dB at 2.7 Gb/s and PW50/T 2.0, with more
                        readback power near the ADC Nyquist frequency
+snr_sweep_pw15_low,    SNR at 12 and 30 dB on PW50/T 1.5 and 3.0 channels at 1.92,
+snr_sweep_pw15_mid,    2.7 and 3.6 Gb/s. At 3.6 Gb/s and PW50/T 1.5 the channel's own
+snr_sweep_pw15_high,   floor is 23.7 dB, and the second gate is taken there
+snr_sweep_pw30_low,
+snr_sweep_pw30_mid,
+snr_sweep_pw30_high
 pw50_low_15 to         PW50/T at densities 1.5 to 3.0, 30 dB, 64 periods of PRBS9, four
 pw50_high_30,          phases, at 1.92 and 3.6 Gb/s, and with the peak T/8 off the grid
 pw50_off_grid

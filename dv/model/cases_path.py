@@ -275,7 +275,7 @@ def noise_for_gate_snr(config, levels, delay, snr_target_db, bits=16000, iterati
     return 0.5 * (low + high)
 
 
-def snr_case(build_dir, rate, pw50, seed):
+def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0)):
     """SNR from the record's ENERGY and MSE against the model's, 12 to 30 dB.
 
     The model interpolates at the true T-instants with the timing unit's
@@ -284,7 +284,6 @@ def snr_case(build_dir, rate, pw50, seed):
     sub-filters unchanged, taps are fixed at the model's least-squares values
     for each gate, and the gain loop is off.
     """
-    targets_db = (12.0, 18.0, 24.0, 30.0)
     bench = Bench(rate=rate, pw50=pw50, amplitude=80.0, noise_rms=0.3, seed=seed)
     bench.config.noise_band = 0.3
     s = bench.script
@@ -366,6 +365,47 @@ def snr_sweep_3300(build_dir):
 def snr_sweep_pw20(build_dir):
     """SNR against the model at 2.7 Gb/s, PW50/T 2.0, more readback near the ADC Nyquist."""
     return snr_case(build_dir, 2.7, 2.0, seed=13)
+
+
+@test
+def snr_sweep_pw15_low(build_dir):
+    """SNR at 12 and 30 dB against the model at 1.92 Gb/s, PW50/T 1.5."""
+    return snr_case(build_dir, 1.92, 1.5, seed=21, targets_db=(12.0, 30.0))
+
+
+@test
+def snr_sweep_pw15_mid(build_dir):
+    """SNR at 12 and 30 dB against the model at 2.7 Gb/s, PW50/T 1.5."""
+    return snr_case(build_dir, 2.7, 1.5, seed=22, targets_db=(12.0, 30.0))
+
+
+@test
+def snr_sweep_pw15_high(build_dir):
+    """SNR at 12 and 30 dB against the model at 3.6 Gb/s, PW50/T 1.5.
+
+    The readback aliases so much on this channel that its noise-free floor
+    is about 23.7 dB, so the second gate runs nearly without noise at that
+    floor and not at 30 dB.
+    """
+    return snr_case(build_dir, 3.6, 1.5, seed=23, targets_db=(12.0, 30.0))
+
+
+@test
+def snr_sweep_pw30_low(build_dir):
+    """SNR at 12 and 30 dB against the model at 1.92 Gb/s, PW50/T 3.0."""
+    return snr_case(build_dir, 1.92, 3.0, seed=24, targets_db=(12.0, 30.0))
+
+
+@test
+def snr_sweep_pw30_mid(build_dir):
+    """SNR at 12 and 30 dB against the model at 2.7 Gb/s, PW50/T 3.0."""
+    return snr_case(build_dir, 2.7, 3.0, seed=25, targets_db=(12.0, 30.0))
+
+
+@test
+def snr_sweep_pw30_high(build_dir):
+    """SNR at 12 and 30 dB against the model at 3.6 Gb/s, PW50/T 3.0."""
+    return snr_case(build_dir, 3.6, 3.0, seed=26, targets_db=(12.0, 30.0))
 
 
 def noise_for_ber(config, levels, target_ber=1e-3, bits=100000):
@@ -565,3 +605,4 @@ def lock_fail_user(build_dir):
     bench.notes.update(status=model.status, end=model.gates[0].end,
                        slips=model.gates[0].slips, losses=model.gates[0].loss_bits)
     return finish(bench, build_dir)
+

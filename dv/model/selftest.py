@@ -168,6 +168,20 @@ def gate_ends_on_bit_boundary():
 
 
 @check
+def farrow_interpolation():
+    times = 20.0 + np.arange(400) * 0.737
+    constant = np.full(600, 37.0)
+    assert np.allclose(reference.interpolate_farrow(constant, times), 37.0)
+    grid = np.arange(600)
+    tone = np.cos(2 * np.pi * 0.1 * grid + 0.3)
+    wanted = np.cos(2 * np.pi * 0.1 * times + 0.3)
+    error = reference.interpolate_farrow(tone, times) - wanted
+    assert 10 * np.log10(np.mean(error ** 2) / np.mean(wanted ** 2)) < -45.0
+    whole = reference.interpolate_farrow(tone, np.arange(20.0, 580.0))
+    assert np.allclose(whole, tone[20:580], atol=0.02)
+
+
+@check
 def calibration_taps():
     config = channel.ChannelConfig(rate_gbps=2.7, pw50=2.5, amplitude=100.0)
     result = calibrate.calibrate(config, (64, 64, -64, -64))
