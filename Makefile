@@ -42,13 +42,18 @@ object_of   = $(if $(filter tb tb.%,$(1)),tb,$(1))
 
 ALL_RUNS   := $(call runs_in,$(UNIT_RUNS) $(TOP_RUNS))
 
+# Long runs are top-level tests kept out of make test, listed in dv/tb/longrun.txt
+LONG_RUNS  := $(shell test -f dv/tb/longrun.txt && \
+                sed -e 's/\#.*//' dv/tb/longrun.txt | \
+                awk 'NF == 1 { print "tb." $$1 "/1" } NF > 1 { for (i = 2; i <= NF; i++) print "tb." $$1 "/" $$i }')
+
 ifdef T
 ONE_UNIT_RUNS := $(call runs_in,$(if $(SEED),$(T)/$(SEED),$(filter $(T)/%,$(UNIT_RUNS))))
-ONE_TOP_RUNS  := $(call runs_in,$(if $(SEED),tb.$(T)/$(SEED),$(filter tb.$(T)/%,$(TOP_RUNS))))
+ONE_TOP_RUNS  := $(call runs_in,$(if $(SEED),tb.$(T)/$(SEED),$(filter tb.$(T)/%,$(TOP_RUNS) $(LONG_RUNS))))
 endif
 
 .PHONY: synth all lint lint-verilator lint-slang lint-format format test test-unit test-top elab formal \
-        model mutants mutant-draw tools-check clean FORCE
+        longrun model mutants mutant-draw tools-check clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -116,6 +121,16 @@ $(BUILD)/obj/%/status: FORCE
 
 $(BUILD)/test/gen/%/done: FORCE
 	@$(RUN_TEST) gen $*
+
+# ---------------------------------------------------------------------------
+# Long runs
+# ---------------------------------------------------------------------------
+LONG_TIMEOUT ?= 7200
+
+longrun: export TEST_TIMEOUT = $(LONG_TIMEOUT)
+longrun: $(call status_of,$(call runs_in,$(LONG_RUNS)))
+	@$(if $(LONG_RUNS),,echo "longrun: FAIL, dv/tb/longrun.txt lists no test"; exit 1)
+	@tools/test_summary.sh $(call runs_in,$(LONG_RUNS))
 
 # ---------------------------------------------------------------------------
 # Synthesis lint

@@ -100,6 +100,9 @@ ring_full              Records waiting for ring space
 sync_fail, lock_fail,  The failure endings of a measure
 lock_fail_bits
 relock_slip_prbs       Error burst forcing relock, slip sizes
+prbs23_long            One unbounded measure gate over a whole PRBS-23 period, with
+                       erased regions, error bursts that force relock and slips, every
+                       counter but MSE exact (make longrun)
 slip_user              User pattern relock after a burst and a one-bit slip
 erased_region          Erased region in a gate
 reset_traffic          Reset in mid-traffic and accesses in the first cycle after it

@@ -606,3 +606,57 @@ def lock_fail_user(build_dir):
                        slips=model.gates[0].slips, losses=model.gates[0].loss_bits)
     return finish(bench, build_dir)
 
+
+# ---------------------------------------------------------------------------
+# Long run
+# ---------------------------------------------------------------------------
+PRBS23_PERIOD = 8388607
+
+
+def long_edits(data_bits):
+    """Error events, erased regions, a burst and slips spread over a long gate."""
+    edits = [("flip", 100000 + 40 * k, k + 1) for k in range(16)]
+    plan = [("erase", 0.12, 1000, 0), ("burst", 0.25, 400), ("insert", 0.37, 3),
+            ("erase", 0.5, 4000, 0), ("delete", 0.62, 2), ("flip", 0.7, 5),
+            ("insert", 0.8, 1), ("burst", 0.9, 600), ("delete", 0.95, 7)]
+    for kind, where, *rest in plan:
+        edits.append((kind, int(where * data_bits), *rest))
+    return edits
+
+
+@test
+def prbs23_long(build_dir):
+    """One unbounded measure gate over a whole PRBS-23 period with data lost and slips.
+
+    The gate has no noise, so that the detector decides the written bits,
+    also in the erased regions, whose readback is exactly zero. Every
+    counter but MSE is then judged exactly.
+    """
+    bench = Bench(rate=3.6, pw50=2.5, noise_rms=0.0, seed=23)
+    s = bench.script
+    samples = PRBS23_PERIOD + 40000
+    info = bench.gate("prbs23", samples=samples, edits=long_edits(PRBS23_PERIOD))
+    model = bench.measure_model("prbs23", "epr4", 0, [info])
+    gate = model.gates[0]
+    if (model.counter("CHECKED") < PRBS23_PERIOD or len(gate.loss_bits) < 4
+            or not any(gate.slips)):
+        raise ValueError("prbs23_long: the gate does not cover its cases")
+
+    # Offset loop and LMS off, so that an erased region reaches the detector as exact zeros
+    s.timeout(info.fall_cycle + 100000)
+    s.axi_ready(60)
+    bench.start(extra={"FE_DC": 0x00000C00})
+    bench.push_measure("prbs23", "epr4", 0, cookie=0x7A0, adapt=False)
+    s.play()
+    s.wait_line(info.fall_cycle + DRAIN_CYCLES)
+    s.rd("STATUS", 1, 1)
+    bench.push_abort(0x7A1)
+    s.ring(2, RECORD_TIMEOUT)
+    bench.expect_measure(model, 0x7A0, "ABORTED")
+    expect_abort(bench, 0x7A1)
+    s.wait_play()
+    bench.notes.update(bits=model.counter("BITS"), checked=model.counter("CHECKED"),
+                       errors=model.counter("ERRORS"), slips=gate.slips,
+                       losses=len(gate.loss_bits), locks=len(gate.lock_bits),
+                       events=[model.counter(f"EVENT_{k + 1}") for k in range(16)])
+    return finish(bench, build_dir)
