@@ -834,10 +834,10 @@ through the cubic Farrow interpolator with the sub-filters of this unit, in
 floating point, and fits the equalizer taps by least squares on those
 T-samples. It used a band-limited interpolator before. On the PW50/T 2.0
 channel at 2.7 Gb/s that reference read 29.98 dB at 30 dB, while the instance
-read 30.34 dB with the same taps (snr_sweep_pw20). The causes were measured
-without noise on a 16,000-bit gate of that test's channel. The table lists
-the SNR of each path with the taps that the test programs and with taps
-fitted to the path itself.
+read 30.34 dB with the same taps (snr_sweep_pw20). The candidate causes were
+measured in the model without noise, on a 16,000-bit gate of that test's
+channel. The table lists the SNR of each path with the taps that the test
+programs and with taps fitted to the path itself.
 
 =============================================== =========== ===========
 Path                                            Test taps   Own taps
@@ -851,10 +851,12 @@ Farrow sub-filters, ADC samples not rounded                 35.77 dB
 Readback at the T-instants, no ADC              31.19 dB    42.27 dB
 =============================================== =========== ===========
 
-The instance's own floor was 33.65 dB. Sampling phase is not the cause,
-because taps fitted at a phase up to 0.1 T off lose less than 0.1 dB, and
-the test's taps fall by 3 dB or more at 0.03 T off. Equalizer convergence is
-not the cause either, because the test holds the taps fixed. Aliasing sets
+The instance's floor without noise, measured before this change, was
+33.65 dB. Sampling phase is not the cause. Taps fitted at a phase up to
+0.1 T off reach the same floor within 0.1 dB, so no phase does better than
+the true one, and with the test's taps an offset of 0.03 T already costs
+5 dB. Equalizer convergence is not the cause either, because the test holds
+the taps fixed. Aliasing sets
 the floor, since the same readback taken at the T-instants without sampling
 reaches 42.3 dB. The unfiltered readback above the ADC Nyquist frequency
 folds to just below it, where the sub-filters roll off, so the Farrow path
