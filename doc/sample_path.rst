@@ -879,6 +879,9 @@ The table gives the SNR tests on PW50/T 1.5 and 3.0 channels in Verilator,
 against the Farrow model, with the limit of 0.3 dB. At 3.6 Gb/s and
 PW50/T 1.5 the readback aliases so much that the noise-free floor of the
 channel is 23.7 dB, so that test's second gate is taken at the floor.
+snr_sweep_pw15_ctf passes the readback through a zero-phase low-pass at 0.45
+cycles per sample ahead of the ADC, in place of the continuous-time filter
+of a read channel, which lifts the floor to 38.7 dB.
 
 =================== ========= ======================== ========================
 Test                Rate      12 dB gate               30 dB gate
@@ -886,6 +889,7 @@ Test                Rate      12 dB gate               30 dB gate
 snr_sweep_pw15_low  1.92 Gb/s 12.05 dB, model 12.12 dB 29.80 dB, model 30.03 dB
 snr_sweep_pw15_mid  2.7 Gb/s  12.09 dB, model 12.18 dB 29.95 dB, model 30.06 dB
 snr_sweep_pw15_high 3.6 Gb/s  11.82 dB, model 11.89 dB 23.64 dB, model 23.67 dB
+snr_sweep_pw15_ctf  3.6 Gb/s  11.92 dB, model 12.01 dB 30.02 dB, model 30.11 dB
 snr_sweep_pw30_low  1.92 Gb/s 11.92 dB, model 11.95 dB 29.77 dB, model 29.91 dB
 snr_sweep_pw30_mid  2.7 Gb/s  11.91 dB, model 12.03 dB 29.96 dB, model 30.09 dB
 snr_sweep_pw30_high 3.6 Gb/s  11.96 dB, model 12.05 dB 29.86 dB, model 29.93 dB

@@ -127,6 +127,8 @@ snr_sweep_pw20         SNR from 12 to 30 dB at 2.7 Gb/s and PW50/T 2.0, with mor
 snr_sweep_pw15_low,    SNR at 12 and 30 dB on PW50/T 1.5 and 3.0 channels at 1.92,
 snr_sweep_pw15_mid,    2.7 and 3.6 Gb/s. At 3.6 Gb/s and PW50/T 1.5 the channel's own
 snr_sweep_pw15_high,   floor is 23.7 dB, and the second gate is taken there
+snr_sweep_pw15_ctf,    (snr_sweep_pw15_high) or on readback through a low-pass at
+                       0.45 cycles per sample ahead of the ADC (snr_sweep_pw15_ctf)
 snr_sweep_pw30_low,
 snr_sweep_pw30_mid,
 snr_sweep_pw30_high

@@ -275,7 +275,7 @@ def noise_for_gate_snr(config, levels, delay, snr_target_db, bits=16000, iterati
     return 0.5 * (low + high)
 
 
-def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0)):
+def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0), signal_band=0.0):
     """SNR from the record's ENERGY and MSE against the model's, 12 to 30 dB.
 
     The model interpolates at the true T-instants with the timing unit's
@@ -286,6 +286,7 @@ def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0)):
     """
     bench = Bench(rate=rate, pw50=pw50, amplitude=80.0, noise_rms=0.3, seed=seed)
     bench.config.noise_band = 0.3
+    bench.config.signal_band = signal_band
     s = bench.script
     levels = checker.target_levels("epr4", bench.setup)
     noise = [noise_for_gate_snr(bench.config, levels, bench.delay("epr4"), snr)
@@ -388,6 +389,16 @@ def snr_sweep_pw15_high(build_dir):
     floor and not at 30 dB.
     """
     return snr_case(build_dir, 3.6, 1.5, seed=23, targets_db=(12.0, 30.0))
+
+
+@test
+def snr_sweep_pw15_ctf(build_dir):
+    """SNR at 12 and 30 dB at 3.6 Gb/s, PW50/T 1.5, with a low-pass ahead of the ADC.
+
+    A zero-phase low-pass at 0.45 cycles per sample stands for the channel's
+    continuous-time filter and lifts the noise-free floor above 30 dB.
+    """
+    return snr_case(build_dir, 3.6, 1.5, seed=27, targets_db=(12.0, 30.0), signal_band=0.45)
 
 
 @test

@@ -33,6 +33,7 @@ class ChannelConfig:
     start_phase: float = 0.37
     noise_band: float = 0.0
     pulse_reach: float = 0.0
+    signal_band: float = 0.0
     seed: int = 1
 
     @property
@@ -239,6 +240,25 @@ def pulse(t, pw50_samples, reach=0.0):
     return shape * 0.5 * (1.0 + np.cos(np.pi * u))
 
 
+FILTER_HALF = 16
+FILTER_STEP = 1.0 / 32
+
+
+def filtered_pulse(pw50_samples, band, reach):
+    """Transition pulse after a zero-phase low-pass of `band` cycles per sample.
+
+    The Lorentzian is convolved on a grid of 1/32 sample with a
+    Kaiser-windowed sinc of 16 samples each side, and read back by linear
+    interpolation.
+    """
+    edge = reach + FILTER_HALF
+    grid = np.arange(-edge, edge + FILTER_STEP / 2, FILTER_STEP)
+    t = np.arange(-FILTER_HALF, FILTER_HALF + FILTER_STEP / 2, FILTER_STEP)
+    kernel = 2.0 * band * np.sinc(2.0 * band * t) * np.kaiser(len(t), 8.0) * FILTER_STEP
+    shape = np.convolve(lorentzian(grid, pw50_samples), kernel, mode="same")
+    return lambda x: np.interp(x, grid, shape, left=0.0, right=0.0)
+
+
 def readback(config, bits, bit_times, total_samples, rng=None):
     """Analog readback at the ADC instants, before noise and quantization."""
     if rng is None:
@@ -257,11 +277,15 @@ def readback(config, bits, bit_times, total_samples, rng=None):
     reach = int(np.ceil(14 * pw50_samples)) + 2
     if config.pulse_reach > 0:
         reach = int(np.ceil(config.pulse_reach * pw50_samples)) + 2
+    shape = lambda t: pulse(t, pw50_samples, config.pulse_reach)
+    if config.signal_band > 0:
+        shape = filtered_pulse(pw50_samples, config.signal_band, reach)
+        reach += FILTER_HALF
     out = np.zeros(total_samples + 2 * reach + 2)
     base = np.floor(times).astype(np.int64)
     for offset in range(-reach, reach + 1):
         index = base + offset
-        weight = amplitude * pulse(index - times, pw50_samples, config.pulse_reach)
+        weight = amplitude * shape(index - times)
         keep = (index >= 0) & (index < total_samples)
         out[:total_samples] += np.bincount(index[keep], weights=weight[keep],
                                            minlength=total_samples)[:total_samples]

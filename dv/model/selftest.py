@@ -182,6 +182,14 @@ def farrow_interpolation():
 
 
 @check
+def filtered_pulse_keeps_wide_pulses():
+    shape = channel.filtered_pulse(8.0, 0.45, 120)
+    t = np.linspace(-20.0, 20.0, 81)
+    assert np.allclose(shape(t), channel.lorentzian(t, 8.0), atol=0.01)
+    assert abs(shape(0.3) - shape(-0.3)) < 1e-9
+
+
+@check
 def calibration_taps():
     config = channel.ChannelConfig(rate_gbps=2.7, pw50=2.5, amplitude=100.0)
     result = calibrate.calibrate(config, (64, 64, -64, -64))
