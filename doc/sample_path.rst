@@ -861,7 +861,10 @@ the floor, since the same readback taken at the T-instants without sampling
 reaches 42.3 dB. The unfiltered readback above the ADC Nyquist frequency
 folds to just below it, where the sub-filters roll off, so the Farrow path
 passes less of the aliased power than a band-limited one. With the test's
-taps the Farrow path reads 33.74 dB against the instance's 33.65 dB.
+taps the Farrow path reads 33.74 dB against the instance's 33.65 dB. With
+taps fitted on the Farrow path, as the test now programs them, a gate
+without noise read 35.00 dB in the instance against the model's 35.07 dB, and
+23.63 dB against 23.67 dB at 3.6 Gb/s and PW50/T 1.5.
 
 The table compares the test in Verilator with the previous model and with
 the present one, whose taps and noise levels are fitted on the Farrow path.
