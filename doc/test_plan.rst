@@ -100,6 +100,9 @@ ring_full              Records waiting for ring space
 sync_fail, lock_fail,  The failure endings of a measure
 lock_fail_bits
 relock_slip_prbs       Error burst forcing relock, slip sizes
+prbs23_long            One unbounded measure gate over a whole PRBS-23 period, with
+                       erased regions, error bursts that force relock and slips, every
+                       counter but MSE exact (make longrun)
 slip_user              User pattern relock after a burst and a one-bit slip
 erased_region          Erased region in a gate
 reset_traffic          Reset in mid-traffic and accesses in the first cycle after it
@@ -114,13 +117,21 @@ short_gates,
 lock_fail_user
 lock_fail_sync_gap     A gate without a mark inside a run of gates without lock
 slip_unresolved        FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
-snr_sweep_mid,         SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's own
-snr_sweep_high         band-limited interpolation
+snr_sweep_mid,         SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's
+snr_sweep_high         floating-point path through the timing unit's sub-filters
 snr_sweep_3000         SNR from 12 to 30 dB at 3.0 Gb/s and PW50/T 2.5, where the
                        interpolation error is near its largest
 snr_sweep_3300         SNR from 12 to 30 dB at 3.3 Gb/s and PW50/T 2.5
 snr_sweep_pw20         SNR from 12 to 30 dB at 2.7 Gb/s and PW50/T 2.0, with more
                        readback power near the ADC Nyquist frequency
+snr_sweep_pw15_low,    SNR at 12 and 30 dB on PW50/T 1.5 and 3.0 channels at 1.92,
+snr_sweep_pw15_mid,    2.7 and 3.6 Gb/s. At 3.6 Gb/s and PW50/T 1.5 the channel's own
+snr_sweep_pw15_high,   floor is 23.7 dB, and the second gate is taken there
+snr_sweep_pw15_ctf,    (snr_sweep_pw15_high) or on readback through a low-pass at
+                       0.45 cycles per sample ahead of the ADC (snr_sweep_pw15_ctf)
+snr_sweep_pw30_low,
+snr_sweep_pw30_mid,
+snr_sweep_pw30_high
 pw50_low_15 to         PW50/T at densities 1.5 to 3.0, 30 dB, 64 periods of PRBS9, four
 pw50_high_30,          phases, at 1.92 and 3.6 Gb/s, and with the peak T/8 off the grid
 pw50_off_grid
@@ -146,9 +157,10 @@ stream_regions         regions
 stream_truncated,      Region end and a port stalled for 1,500 cycles
 stream_overrun
 stream_behind_capture  Stream priority behind a capture drain at 60 % acceptance
-histo_adc,             Histograms of every source against the model, clamping, several
-histo_frontend,        gates
-histo_path
+histo_adc,             Histograms of the ADC and front-end sources against the model,
+histo_frontend         clamping, several gates
+histo_path             The path histograms on 4,300-T gates, with the model's T-samples
+                       before the zero-phase start's load at the free-running phase
 histo_path_settled     The path histograms on 16,000-T gates, judged from bit 300 of the
                        preamble on
 histo_beside_measures  A histogram beside running and queued measures with a new setup

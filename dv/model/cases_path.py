@@ -275,18 +275,18 @@ def noise_for_gate_snr(config, levels, delay, snr_target_db, bits=16000, iterati
     return 0.5 * (low + high)
 
 
-def snr_case(build_dir, rate, pw50, seed):
+def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0), signal_band=0.0):
     """SNR from the record's ENERGY and MSE against the model's, 12 to 30 dB.
 
-    The model interpolates at the true T-instants with its own band-limited
-    interpolator, so the instance's interpolation loss shows as a lower SNR.
-    Noise is band-limited so that it passes any good interpolator alike, taps
-    are fixed at the model's least-squares values for each gate, and the gain
-    loop is off.
+    The model interpolates at the true T-instants with the timing unit's
+    sub-filters in floating point, so the instance's timing and fixed-point
+    losses show as a lower SNR. Noise is band-limited so that it passes the
+    sub-filters unchanged, taps are fixed at the model's least-squares values
+    for each gate, and the gain loop is off.
     """
-    targets_db = (12.0, 18.0, 24.0, 30.0)
     bench = Bench(rate=rate, pw50=pw50, amplitude=80.0, noise_rms=0.3, seed=seed)
     bench.config.noise_band = 0.3
+    bench.config.signal_band = signal_band
     s = bench.script
     levels = checker.target_levels("epr4", bench.setup)
     noise = [noise_for_gate_snr(bench.config, levels, bench.delay("epr4"), snr)
@@ -366,6 +366,57 @@ def snr_sweep_3300(build_dir):
 def snr_sweep_pw20(build_dir):
     """SNR against the model at 2.7 Gb/s, PW50/T 2.0, more readback near the ADC Nyquist."""
     return snr_case(build_dir, 2.7, 2.0, seed=13)
+
+
+@test
+def snr_sweep_pw15_low(build_dir):
+    """SNR at 12 and 30 dB against the model at 1.92 Gb/s, PW50/T 1.5."""
+    return snr_case(build_dir, 1.92, 1.5, seed=21, targets_db=(12.0, 30.0))
+
+
+@test
+def snr_sweep_pw15_mid(build_dir):
+    """SNR at 12 and 30 dB against the model at 2.7 Gb/s, PW50/T 1.5."""
+    return snr_case(build_dir, 2.7, 1.5, seed=22, targets_db=(12.0, 30.0))
+
+
+@test
+def snr_sweep_pw15_high(build_dir):
+    """SNR at 12 and 30 dB against the model at 3.6 Gb/s, PW50/T 1.5.
+
+    The readback aliases so much on this channel that its noise-free floor
+    is about 23.7 dB, so the second gate runs nearly without noise at that
+    floor and not at 30 dB.
+    """
+    return snr_case(build_dir, 3.6, 1.5, seed=23, targets_db=(12.0, 30.0))
+
+
+@test
+def snr_sweep_pw15_ctf(build_dir):
+    """SNR at 12 and 30 dB at 3.6 Gb/s, PW50/T 1.5, with a low-pass ahead of the ADC.
+
+    A zero-phase low-pass at 0.45 cycles per sample stands for the channel's
+    continuous-time filter and lifts the noise-free floor above 30 dB.
+    """
+    return snr_case(build_dir, 3.6, 1.5, seed=27, targets_db=(12.0, 30.0), signal_band=0.45)
+
+
+@test
+def snr_sweep_pw30_low(build_dir):
+    """SNR at 12 and 30 dB against the model at 1.92 Gb/s, PW50/T 3.0."""
+    return snr_case(build_dir, 1.92, 3.0, seed=24, targets_db=(12.0, 30.0))
+
+
+@test
+def snr_sweep_pw30_mid(build_dir):
+    """SNR at 12 and 30 dB against the model at 2.7 Gb/s, PW50/T 3.0."""
+    return snr_case(build_dir, 2.7, 3.0, seed=25, targets_db=(12.0, 30.0))
+
+
+@test
+def snr_sweep_pw30_high(build_dir):
+    """SNR at 12 and 30 dB against the model at 3.6 Gb/s, PW50/T 3.0."""
+    return snr_case(build_dir, 3.6, 3.0, seed=26, targets_db=(12.0, 30.0))
 
 
 def noise_for_ber(config, levels, target_ber=1e-3, bits=100000):
@@ -564,4 +615,59 @@ def lock_fail_user(build_dir):
     s.wait_play()
     bench.notes.update(status=model.status, end=model.gates[0].end,
                        slips=model.gates[0].slips, losses=model.gates[0].loss_bits)
+    return finish(bench, build_dir)
+
+
+# ---------------------------------------------------------------------------
+# Long run
+# ---------------------------------------------------------------------------
+PRBS23_PERIOD = 8388607
+
+
+def long_edits(data_bits):
+    """Error events, erased regions, a burst and slips spread over a long gate."""
+    edits = [("flip", 100000 + 40 * k, k + 1) for k in range(16)]
+    plan = [("erase", 0.12, 1000, 0), ("burst", 0.25, 400), ("insert", 0.37, 3),
+            ("erase", 0.5, 4000, 0), ("delete", 0.62, 2), ("flip", 0.7, 5),
+            ("insert", 0.8, 1), ("burst", 0.9, 600), ("delete", 0.95, 7)]
+    for kind, where, *rest in plan:
+        edits.append((kind, int(where * data_bits), *rest))
+    return edits
+
+
+@test
+def prbs23_long(build_dir):
+    """One unbounded measure gate over a whole PRBS-23 period with data lost and slips.
+
+    The gate has no noise, so that the detector decides the written bits,
+    also in the erased regions, whose readback is exactly zero. Every
+    counter but MSE is then judged exactly.
+    """
+    bench = Bench(rate=3.6, pw50=2.5, noise_rms=0.0, seed=23)
+    s = bench.script
+    samples = PRBS23_PERIOD + 40000
+    info = bench.gate("prbs23", samples=samples, edits=long_edits(PRBS23_PERIOD))
+    model = bench.measure_model("prbs23", "epr4", 0, [info])
+    gate = model.gates[0]
+    if (model.counter("CHECKED") < PRBS23_PERIOD or len(gate.loss_bits) < 4
+            or not any(gate.slips)):
+        raise ValueError("prbs23_long: the gate does not cover its cases")
+
+    # Offset loop and LMS off, so that an erased region reaches the detector as exact zeros
+    s.timeout(info.fall_cycle + 100000)
+    s.axi_ready(60)
+    bench.start(extra={"FE_DC": 0x00000C00})
+    bench.push_measure("prbs23", "epr4", 0, cookie=0x7A0, adapt=False)
+    s.play()
+    s.wait_line(info.fall_cycle + DRAIN_CYCLES)
+    s.rd("STATUS", 1, 1)
+    bench.push_abort(0x7A1)
+    s.ring(2, RECORD_TIMEOUT)
+    bench.expect_measure(model, 0x7A0, "ABORTED")
+    expect_abort(bench, 0x7A1)
+    s.wait_play()
+    bench.notes.update(bits=model.counter("BITS"), checked=model.counter("CHECKED"),
+                       errors=model.counter("ERRORS"), slips=gate.slips,
+                       losses=len(gate.loss_bits), locks=len(gate.lock_bits),
+                       events=[model.counter(f"EVENT_{k + 1}") for k in range(16)])
     return finish(bench, build_dir)
