@@ -1,0 +1,200 @@
+// ---------------------------------------------------------------------------
+// tb_common_arith.sv  Arithmetic library against the plain operators
+// ---------------------------------------------------------------------------
+
+module tb;
+
+  localparam int VECTORS = 20000;
+  localparam int MAX_ERRORS = 10;
+  localparam int WIDEST = 64;
+
+  localparam int TREES = 7;
+  localparam int TREE_ROWS[TREES] = '{1, 2, 3, 5, 9, 9, 4};
+  localparam int TREE_WIDTHS[TREES] = '{8, 17, 8, 34, 17, 34, 1};
+
+  localparam int ADDERS = 7;
+  localparam int ADDER_WIDTHS[ADDERS] = '{1, 2, 3, 8, 16, 17, 34};
+
+  localparam int MULS = 9;
+  localparam int MUL_A_W[MULS] = '{8, 16, 13, 13, 16, 5, 12, 9, 3};
+  localparam int MUL_B_W[MULS] = '{8, 10, 7, 7, 10, 3, 11, 5, 1};
+  localparam int MUL_P_W[MULS] = '{16, 26, 20, 20, 26, 12, 14, 40, 6};
+  localparam bit MUL_SIGNED[MULS] = '{1, 1, 1, 0, 0, 1, 1, 1, 0};
+
+  typedef logic [WIDEST-1:0] wide_t;
+
+  int errors = 0;
+  int done = 0;
+
+  task automatic fail(string what);
+    errors++;
+    $display("MISMATCH: %s", what);
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED: %0d mismatches", errors);
+      $fatal(1, "too many mismatches");
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Operands
+  // -------------------------------------------------------------------------
+  // Kind 0 to 3 picks zero, all ones, the most negative and the most
+  // positive value, any other kind a random word.
+  function automatic wide_t operand(input int width, input int kind);
+    wide_t mask;
+    mask = (width >= WIDEST) ? '1 : (wide_t'(1) << width) - 1'b1;
+    case (kind)
+      0: return '0;
+      1: return mask;
+      2: return wide_t'(1) << (width - 1);
+      3: return mask >> 1;
+      default: return {$urandom, $urandom} & mask;
+    endcase
+  endfunction
+
+  // Every edge combination first, then random words with an edge now and then
+  function automatic int kind_of(input int vector, input int position, input int operands);
+    int combinations = 1;
+    for (int i = 0; i < operands; i++) combinations *= 4;
+    if (vector < combinations) return (vector >> (2 * position)) % 4;
+    return ($urandom % 4 == 0) ? int'($urandom % 4) : 4;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Carry-save trees
+  // -------------------------------------------------------------------------
+  for (genvar k = 0; k < TREES; k++) begin : g_tree
+    localparam int ROWS = TREE_ROWS[k];
+    localparam int WIDTH = TREE_WIDTHS[k];
+
+    logic [ROWS-1:0][WIDTH-1:0] rows;
+    logic [WIDTH-1:0] sum;
+    logic [WIDTH-1:0] carry;
+    logic [WIDTH-1:0] expected;
+
+    wgx_csa_tree #(
+        .ROWS (ROWS),
+        .WIDTH(WIDTH)
+    ) u_tree (
+        .i_rows (rows),
+        .o_sum  (sum),
+        .o_carry(carry)
+    );
+
+    initial begin
+      for (int v = 0; v < VECTORS; v++) begin
+        expected = '0;
+        for (int r = 0; r < ROWS; r++) begin
+          rows[r]  = WIDTH'(operand(WIDTH, kind_of(v, r % 6, ROWS < 6 ? ROWS : 6)));
+          expected = expected + rows[r];
+        end
+        #1;
+        if (WIDTH'(sum + carry) !== expected) begin
+          fail($sformatf("tree %0d rows %0d width %0d: %h + %h, expected %h", k, ROWS, WIDTH, sum,
+                         carry, expected));
+        end
+      end
+      done++;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Adders
+  // -------------------------------------------------------------------------
+  for (genvar k = 0; k < ADDERS; k++) begin : g_adder
+    localparam int WIDTH = ADDER_WIDTHS[k];
+
+    logic [WIDTH-1:0] a;
+    logic [WIDTH-1:0] b;
+    logic             carry;
+    logic [WIDTH-1:0] sum;
+    logic [WIDTH-1:0] expected;
+
+    wgx_add_fast #(
+        .WIDTH(WIDTH)
+    ) u_adder (
+        .i_a    (a),
+        .i_b    (b),
+        .i_carry(carry),
+        .o_sum  (sum)
+    );
+
+    initial begin
+      for (int v = 0; v < VECTORS; v++) begin
+        a        = WIDTH'(operand(WIDTH, kind_of(v, 0, 3)));
+        b        = WIDTH'(operand(WIDTH, kind_of(v, 1, 3)));
+        carry    = operand(1, kind_of(v, 2, 3)) != '0;
+        expected = a + b + WIDTH'(carry);
+        #1;
+        if (sum !== expected) begin
+          fail($sformatf("adder %0d width %0d: %h + %h + %b gave %h, expected %h", k, WIDTH, a, b,
+                         carry, sum, expected));
+        end
+      end
+      done++;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Booth multipliers
+  // -------------------------------------------------------------------------
+  for (genvar k = 0; k < MULS; k++) begin : g_mul
+    localparam int A_W = MUL_A_W[k];
+    localparam int B_W = MUL_B_W[k];
+    localparam int P_W = MUL_P_W[k];
+    localparam bit B_SIGNED = MUL_SIGNED[k];
+
+    logic signed [A_W-1:0] a;
+    logic signed [B_W-1:0] b;
+    logic signed [P_W-1:0] addend;
+    logic        [P_W-1:0] sum;
+    logic        [P_W-1:0] carry;
+    logic        [P_W-1:0] expected;
+    longint                b_value;
+
+    wgx_booth_mul #(
+        .A_W     (A_W),
+        .B_W     (B_W),
+        .P_W     (P_W),
+        .B_SIGNED(B_SIGNED)
+    ) u_mul (
+        .i_a     (a),
+        .i_b     (b),
+        .i_addend(addend),
+        .o_sum   (sum),
+        .o_carry (carry)
+    );
+
+    initial begin
+      for (int v = 0; v < VECTORS; v++) begin
+        a        = A_W'(operand(A_W, kind_of(v, 0, 3)));
+        b        = B_W'(operand(B_W, kind_of(v, 1, 3)));
+        addend   = P_W'(operand(P_W, kind_of(v, 2, 3)));
+        b_value  = B_SIGNED ? longint'(b) : longint'($unsigned(b));
+        expected = P_W'(longint'(a) * b_value + longint'(addend));
+        #1;
+        if (P_W'(sum + carry) !== expected) begin
+          fail($sformatf("mul %0d %0dx%0d: %0d * %0d + %0d gave %h, expected %h", k, A_W, B_W, a,
+                         b_value, addend, P_W'(sum + carry), expected));
+        end
+      end
+      done++;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Verdict
+  // -------------------------------------------------------------------------
+  initial begin
+    wait (done == TREES + ADDERS + MULS);
+    $display("%0d trees, %0d adders and %0d multipliers, %0d vectors each", TREES, ADDERS, MULS,
+             VECTORS);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d mismatches", errors);
+    end
+    $finish;
+  end
+
+endmodule
