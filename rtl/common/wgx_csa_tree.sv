@@ -80,9 +80,9 @@ module wgx_csa_tree #(
     $error("wgx_csa_tree: ROWS %0d and WIDTH %0d must be at least 1", ROWS, WIDTH);
   end
 
-  function automatic logic [WIDTH-1:0] row_total(input logic [ROWS-1:0][WIDTH-1:0] rows);
+  function automatic logic [WIDTH-1:0] row_total(input logic [ROWS-1:0][WIDTH-1:0] terms);
     logic [WIDTH-1:0] total = '0;
-    for (int r = 0; r < ROWS; r++) total += rows[r];
+    for (int r = 0; r < ROWS; r++) total += terms[r];
     return total;
   endfunction
 

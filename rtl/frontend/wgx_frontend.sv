@@ -47,176 +47,48 @@ module wgx_frontend
   localparam int GAIN_HIGH_W = GPROD_W - GAIN_LOW_W;
   localparam int GAIN_CHECK_W = GPROD_W - FE_TOP;
   localparam int WORD_W = ASYM_PROD_W + 1;
-  localparam int DIGITS = (Y_W_FE + 1) / 2;
-  localparam int ROWS = DIGITS + 1;
+  localparam int ASYM_W = 10;
 
   // -------------------------------------------------------------------------
   // Multiply arithmetic
   // -------------------------------------------------------------------------
-  // The two multiplies sum radix-4 Booth rows in a carry-save tree and end in
-  // a prefix adder. Written as plain multiplies, they become ripple arrays in
-  // synthesis that miss the clock. Both work on words of the asymmetry
-  // product, and the gain multiply reads only its low GPROD_W bits. The DC
-  // loop takes the same prefix adder.
-
-  // Booth digit, one-hot or zero
-  typedef struct packed {
-    logic plus_one;
-    logic minus_one;
-    logic plus_two;
-    logic minus_two;
-  } digit_t;
-
-  typedef digit_t [DIGITS-1:0] booth_t;
-  typedef logic [WORD_W-1:0] word_t;
-  typedef word_t [ROWS-1:0] rows_t;
-  typedef word_t [1:0] pair_t;
-  typedef logic [GAIN_LOW_W:0] gain_low_t;
-  typedef logic [GAIN_HIGH_W-1:0] gain_high_t;
-
-  // Radix-4 recoding of a signed value
-  function automatic booth_t booth_recode(input logic [2*DIGITS-1:0] value);
-    logic   [2*DIGITS:0] padded;
-    logic   [       2:0] triple;
-    booth_t              digits;
-    padded = {value, 1'b0};
-    for (int d = 0; d < DIGITS; d++) begin
-      triple              = padded[2*d+:3];
-      digits[d].plus_one  = triple inside {3'b001, 3'b010};
-      digits[d].minus_one = triple inside {3'b101, 3'b110};
-      digits[d].plus_two  = triple == 3'b011;
-      digits[d].minus_two = triple == 3'b100;
-    end
-    return digits;
-  endfunction
-
-  // Booth rows of a value, modulo 2^WORD_W. The negation bit of a row rides
-  // in the free low bits of the next row, and that of the top digit in the
-  // last row.
-  function automatic rows_t booth_rows(input word_t value, input booth_t digits);
-    rows_t rows;
-    word_t row;
-    rows = '0;
-    for (int d = 0; d < DIGITS; d++) begin
-      row = ({WORD_W{digits[d].plus_one}} & value) | ({WORD_W{digits[d].minus_one}} & ~value) |
-          ({WORD_W{digits[d].plus_two}} & (value << 1)) |
-          ({WORD_W{digits[d].minus_two}} & ~(value << 1));
-      rows[d] = row << (2 * d);
-      if (d > 0) begin
-        rows[d][2*d-2] = digits[d-1].minus_one | digits[d-1].minus_two;
-      end
-    end
-    rows[ROWS-1][2*DIGITS-2] = digits[DIGITS-1].minus_one | digits[DIGITS-1].minus_two;
-    return rows;
-  endfunction
-
-  // Full adders across a word
-  function automatic pair_t add_three(input word_t a, input word_t b, input word_t c);
-    pair_t pair;
-    pair[0] = a ^ b ^ c;
-    pair[1] = ((a & b) | (a & c) | (b & c)) << 1;
-    return pair;
-  endfunction
-
-  // Carry-save tree of ROWS = 7 rows in four full-adder levels
-  function automatic pair_t compress(input rows_t rows);
-    pair_t level1_a;
-    pair_t level1_b;
-    pair_t level2;
-    pair_t level3;
-    level1_a = add_three(rows[0], rows[1], rows[2]);
-    level1_b = add_three(rows[3], rows[4], rows[5]);
-    level2   = add_three(level1_a[0], level1_a[1], level1_b[0]);
-    level3   = add_three(level2[0], level2[1], level1_b[1]);
-    return add_three(level3[0], level3[1], rows[6]);
-  endfunction
-
-  // Carry-save tree in three full-adder levels for a multiplier whose top
-  // digit is zero. The last two rows then hold a single negation bit each,
-  // at different places, so they are joined.
-  function automatic pair_t compress_six(input rows_t rows);
-    pair_t level1_a;
-    pair_t level1_b;
-    pair_t level2;
-    level1_a = add_three(rows[0], rows[1], rows[2]);
-    level1_b = add_three(rows[3], rows[4], rows[5] | rows[6]);
-    level2   = add_three(level1_a[0], level1_a[1], level1_b[0]);
-    return add_three(level2[0], level2[1], level1_b[1]);
-  endfunction
-
-  // Kogge-Stone adder with carry in
-  function automatic word_t add_fast(input word_t a, input word_t b, input logic carry_in);
-    word_t carry_generate;
-    word_t carry_propagate;
-    carry_generate    = a & b;
-    carry_propagate   = a ^ b;
-    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
-    for (int span = 1; span < WORD_W; span = 2 * span) begin
-      carry_generate  = carry_generate | (carry_propagate & (carry_generate << span));
-      carry_propagate = carry_propagate & (carry_propagate << span);
-    end
-    return a ^ b ^ {carry_generate[WORD_W-2:0], carry_in};
-  endfunction
-
-  // Sum of a carry-save pair
-  function automatic word_t add_pair(input pair_t pair);
-    return add_fast(pair[0], pair[1], 1'b0);
-  endfunction
-
-  // Carry-select adder of the gain product with the shift and saturation to
-  // fe_t. Both results, each checked for range, are formed before the low
-  // carry picks one.
-  function automatic fe_t add_gain_saturated(input pair_t pair);
-    gain_low_t  low;
-    gain_high_t high;
-    fe_t        result[2];
-    low = gain_low_t
-        '(add_fast(WORD_W'(pair[0][GAIN_LOW_W-1:0]), WORD_W'(pair[1][GAIN_LOW_W-1:0]), 1'b0));
-    for (int i = 0; i < 2; i++) begin
-      high = gain_high_t'(add_fast(WORD_W'(pair[0][GPROD_W-1:GAIN_LOW_W]),
-                                   WORD_W'(pair[1][GPROD_W-1:GAIN_LOW_W]), i[0]));
-      if (&high[GAIN_HIGH_W-1-:GAIN_CHECK_W] | ~|high[GAIN_HIGH_W-1-:GAIN_CHECK_W]) begin
-        result[i] = {high[FE_TOP-GAIN_LOW_W:0], low[GAIN_LOW_W-1:GAIN_DROP]};
-      end else begin
-        result[i] = high[GAIN_HIGH_W-1] ? fe_t'(FE_MIN) : fe_t'(FE_MAX);
-      end
-    end
-    return result[low[GAIN_LOW_W]];
-  endfunction
+  // The two multiplies are Booth multiply-adds that end in prefix adders.
+  // Written as plain multiplies, they become ripple arrays in synthesis that
+  // miss the clock. The DC loop takes the same prefix adder.
 
   // -------------------------------------------------------------------------
   // Setup copy
   // -------------------------------------------------------------------------
   // The context is stable from the cycle after its gate rises, and its first
   // use is a cycle later, so a plain register keeps it off the multiplies.
-  logic                dc_enable_r;
-  logic   [       4:0] dc_shift_r;
-  booth_t              asym_digits_r;
-  logic   [GAIN_W-1:0] fe_gain_r;
-  logic                agc_enable_r;
-  logic   [       4:0] agc_shift_r;
-  logic   [       9:0] agc_target_r;
-  logic   [      15:0] agc_cycles_r;
+  logic                     dc_enable_r;
+  logic        [       4:0] dc_shift_r;
+  logic signed [ASYM_W-1:0] asym_r;
+  logic        [GAIN_W-1:0] fe_gain_r;
+  logic                     agc_enable_r;
+  logic        [       4:0] agc_shift_r;
+  logic        [       9:0] agc_target_r;
+  logic        [      15:0] agc_cycles_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dc_enable_r   <= 1'b0;
-      dc_shift_r    <= '0;
-      asym_digits_r <= '0;
-      fe_gain_r     <= '0;
-      agc_enable_r  <= 1'b0;
-      agc_shift_r   <= '0;
-      agc_target_r  <= '0;
-      agc_cycles_r  <= '0;
+      dc_enable_r  <= 1'b0;
+      dc_shift_r   <= '0;
+      asym_r       <= '0;
+      fe_gain_r    <= '0;
+      agc_enable_r <= 1'b0;
+      agc_shift_r  <= '0;
+      agc_target_r <= '0;
+      agc_cycles_r <= '0;
     end else begin
-      dc_enable_r   <= i_ctx.setup.dc_enable;
-      dc_shift_r    <= i_ctx.setup.dc_shift;
-      asym_digits_r <= booth_recode((2 * DIGITS)'(i_ctx.setup.asym));
-      fe_gain_r     <= i_ctx.setup.fe_gain;
-      agc_enable_r  <= i_ctx.setup.agc_enable;
-      agc_shift_r   <= i_ctx.setup.agc_shift;
-      agc_target_r  <= i_ctx.setup.agc_target;
-      agc_cycles_r  <= i_ctx.setup.agc_cycles;
+      dc_enable_r  <= i_ctx.setup.dc_enable;
+      dc_shift_r   <= i_ctx.setup.dc_shift;
+      asym_r       <= i_ctx.setup.asym;
+      fe_gain_r    <= i_ctx.setup.fe_gain;
+      agc_enable_r <= i_ctx.setup.agc_enable;
+      agc_shift_r  <= i_ctx.setup.agc_shift;
+      agc_target_r <= i_ctx.setup.agc_target;
+      agc_cycles_r <= i_ctx.setup.agc_cycles;
     end
   end
 
@@ -272,6 +144,7 @@ module wgx_frontend
   logic signed [ DC_SUM_W-1:0] dc_sum_r;
   logic                        dc_sum_valid_r;
   logic signed [DC_WIDE_W-1:0] dc_step;
+  logic        [     DC_W-1:0] dc_next;
 
   assign dc_quarter = (X_W + 1)'(dc_r >>> (DC_FRAC - 2));
 
@@ -311,6 +184,15 @@ module wgx_frontend
 
   assign dc_step = (DC_WIDE_W'(dc_sum_r) <<< (DC_FRAC - 2)) >>> dc_shift_r;
 
+  wgx_add_fast #(
+      .WIDTH(DC_W)
+  ) u_dc_add (
+      .i_a    (DC_W'(dc_step)),
+      .i_b    (dc_r),
+      .i_carry(1'b0),
+      .o_sum  (dc_next)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dc_sum_r       <= '0;
@@ -320,7 +202,7 @@ module wgx_frontend
       dc_sum_r       <= dc_sum;
       dc_sum_valid_r <= s1_valid_r;
       if (!dc_enable_r) dc_r <= '0;
-      else if (dc_sum_valid_r) dc_r <= DC_W'(add_fast(WORD_W'(dc_step), WORD_W'(dc_r), 1'b0));
+      else if (dc_sum_valid_r) dc_r <= dc_next;
     end
   end
 
@@ -344,7 +226,8 @@ module wgx_frontend
   logic                        s3_start_r;
   logic                        s3_index_r;
   logic signed [   Y_W_FE-1:0] s3_y_nxt   [LANES];
-  booth_t                      s3_digits_r[LANES];
+  logic signed [   Y_W_FE-1:0] s3_y_r     [LANES];
+  logic signed [ASYM_PROD_W:0] sa_prod_nxt[LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -388,8 +271,34 @@ module wgx_frontend
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
       sa_x_r[k]    <= s2_x_r[k];
-      sa_prod_r[k] <= add_pair(compress_six(booth_rows(WORD_W'(s2_sq_r[k]), asym_digits_r)));
+      sa_prod_r[k] <= sa_prod_nxt[k];
     end
+  end
+
+  for (genvar k = 0; k < LANES; k++) begin : g_asym
+    logic [WORD_W-1:0] sum;
+    logic [WORD_W-1:0] carry;
+
+    wgx_booth_mul #(
+        .A_W(SQ_W),
+        .B_W(ASYM_W),
+        .P_W(WORD_W)
+    ) u_mul (
+        .i_a     (s2_sq_r[k]),
+        .i_b     (asym_r),
+        .i_addend('0),
+        .o_sum   (sum),
+        .o_carry (carry)
+    );
+
+    wgx_add_fast #(
+        .WIDTH(WORD_W)
+    ) u_add (
+        .i_a    (sum),
+        .i_b    (carry),
+        .i_carry(1'b0),
+        .o_sum  (sa_prod_nxt[k])
+    );
   end
 
   always_comb begin
@@ -405,10 +314,8 @@ module wgx_frontend
     end
   end
 
-  // The sample leaves this stage as Booth digits, because the gain multiply
-  // has no time for the recoding and this stage has plenty.
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < LANES; k++) s3_digits_r[k] <= booth_recode((2 * DIGITS)'(s3_y_nxt[k]));
+    s3_y_r <= s3_y_nxt;
   end
 
   // -------------------------------------------------------------------------
@@ -427,13 +334,56 @@ module wgx_frontend
     else gain_use_r <= gain_nxt[GACC_W-1:GAIN_FRAC];
   end
 
-  always_comb begin
-    for (int k = 0; k < LANES; k++) begin
-      rows_t rows;
-      rows = booth_rows(WORD_W'(gain_use_r), s3_digits_r[k]);
-      rows[ROWS-1][GAIN_DROP-1] = 1'b1;
-      out_nxt[k] = add_gain_saturated(compress(rows));
+  // The high half of the product is added for both carries and each result
+  // checked for range before the low carry picks one.
+  for (genvar k = 0; k < LANES; k++) begin : g_gain
+    logic [ GPROD_W-1:0]                  sum;
+    logic [ GPROD_W-1:0]                  carry;
+    logic [GAIN_LOW_W:0]                  low;
+    logic [         1:0][GAIN_HIGH_W-1:0] high;
+    fe_t  [         1:0]                  result;
+
+    wgx_booth_mul #(
+        .A_W(GAIN_W + 1),
+        .B_W(Y_W_FE),
+        .P_W(GPROD_W)
+    ) u_mul (
+        .i_a     ({1'b0, gain_use_r}),
+        .i_b     (s3_y_r[k]),
+        .i_addend(GPROD_W'(1 << (GAIN_DROP - 1))),
+        .o_sum   (sum),
+        .o_carry (carry)
+    );
+
+    wgx_add_fast #(
+        .WIDTH(GAIN_LOW_W + 1)
+    ) u_low (
+        .i_a    ({1'b0, sum[GAIN_LOW_W-1:0]}),
+        .i_b    ({1'b0, carry[GAIN_LOW_W-1:0]}),
+        .i_carry(1'b0),
+        .o_sum  (low)
+    );
+
+    for (genvar c = 0; c < 2; c++) begin : g_high
+      wgx_add_fast #(
+          .WIDTH(GAIN_HIGH_W)
+      ) u_high (
+          .i_a    (sum[GPROD_W-1:GAIN_LOW_W]),
+          .i_b    (carry[GPROD_W-1:GAIN_LOW_W]),
+          .i_carry(c == 1),
+          .o_sum  (high[c])
+      );
+
+      always_comb begin
+        if (&high[c][GAIN_HIGH_W-1-:GAIN_CHECK_W] | ~|high[c][GAIN_HIGH_W-1-:GAIN_CHECK_W]) begin
+          result[c] = {high[c][FE_TOP-GAIN_LOW_W:0], low[GAIN_LOW_W-1:GAIN_DROP]};
+        end else begin
+          result[c] = high[c][GAIN_HIGH_W-1] ? fe_t'(FE_MIN) : fe_t'(FE_MAX);
+        end
+      end
     end
+
+    assign out_nxt[k] = result[low[GAIN_LOW_W]];
   end
 
   always_ff @(posedge i_clk) begin
@@ -511,17 +461,6 @@ module wgx_frontend
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) gain_r <= {12'd256, 12'd0};
     else gain_r <= gain_nxt;
-  end
-
-  // -------------------------------------------------------------------------
-  // Elaboration checks
-  // -------------------------------------------------------------------------
-  if (ROWS != 7) begin : g_rows_check
-    $error("the carry-save tree takes seven rows");
-  end
-
-  if (DC_W > WORD_W) begin : g_dc_width_check
-    $error("the DC estimate does not fit the adder word");
   end
 
   // -------------------------------------------------------------------------
