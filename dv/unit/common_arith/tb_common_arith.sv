@@ -21,6 +21,11 @@ module tb;
   localparam int MUL_P_W[MULS] = '{16, 26, 20, 20, 26, 12, 14, 40, 6};
   localparam bit MUL_SIGNED[MULS] = '{1, 1, 1, 0, 0, 1, 1, 1, 0};
 
+  localparam int CLIPS = 4;
+  localparam int CLIP_WIDTHS[CLIPS] = '{24, 28, 17, 40};
+  localparam int CLIP_SHIFTS[CLIPS] = '{8, 12, 3, 20};
+  localparam int CLIP_OUT_W[CLIPS] = '{10, 10, 6, 12};
+
   typedef logic [WIDEST-1:0] wide_t;
 
   int errors = 0;
@@ -90,8 +95,15 @@ module tb;
         end
         #1;
         if (WIDTH'(sum + carry) !== expected) begin
-          fail($sformatf("tree %0d rows %0d width %0d: %h + %h, expected %h", k, ROWS, WIDTH, sum,
-                         carry, expected));
+          fail($sformatf(
+               "tree %0d rows %0d width %0d: %h + %h, expected %h",
+               k,
+               ROWS,
+               WIDTH,
+               sum,
+               carry,
+               expected
+               ));
         end
       end
       done++;
@@ -127,8 +139,16 @@ module tb;
         expected = a + b + WIDTH'(carry);
         #1;
         if (sum !== expected) begin
-          fail($sformatf("adder %0d width %0d: %h + %h + %b gave %h, expected %h", k, WIDTH, a, b,
-                         carry, sum, expected));
+          fail($sformatf(
+               "adder %0d width %0d: %h + %h + %b gave %h, expected %h",
+               k,
+               WIDTH,
+               a,
+               b,
+               carry,
+               sum,
+               expected
+               ));
         end
       end
       done++;
@@ -174,9 +194,76 @@ module tb;
         expected = P_W'(longint'(a) * b_value + longint'(addend));
         #1;
         if (P_W'(sum + carry) !== expected) begin
-          fail($sformatf("mul %0d %0dx%0d: %0d * %0d + %0d gave %h, expected %h", k, A_W, B_W, a,
-                         b_value, addend, P_W'(sum + carry), expected));
+          fail($sformatf(
+               "mul %0d %0dx%0d: %0d * %0d + %0d gave %h, expected %h",
+               k,
+               A_W,
+               B_W,
+               a,
+               b_value,
+               addend,
+               P_W'(sum + carry),
+               expected
+               ));
         end
+      end
+      done++;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Saturating pair adders
+  // -------------------------------------------------------------------------
+  for (genvar k = 0; k < CLIPS; k++) begin : g_clip
+    localparam int WIDTH = CLIP_WIDTHS[k];
+    localparam int SHIFT = CLIP_SHIFTS[k];
+    localparam int OUT_W = CLIP_OUT_W[k];
+
+    logic        [WIDTH-1:0] sum;
+    logic        [WIDTH-1:0] carry;
+    logic signed [OUT_W-1:0] value;
+    logic signed [OUT_W-1:0] expected;
+    longint                  shifted;
+    int                      limit_hits[3] = '{default: 0};
+
+    wgx_add_clip #(
+        .WIDTH(WIDTH),
+        .SHIFT(SHIFT),
+        .OUT_W(OUT_W)
+    ) u_clip (
+        .i_sum  (sum),
+        .i_carry(carry),
+        .o_value(value)
+    );
+
+    // Words near the output range are drawn often, so both limits and the
+    // values between them are reached.
+    initial begin
+      for (int v = 0; v < VECTORS; v++) begin
+        sum = WIDTH'(operand(WIDTH, kind_of(v, 0, 2)));
+        if (v % 2 == 1) sum = WIDTH'($signed(sum) >>> (WIDTH - SHIFT - OUT_W - 1));
+        carry = WIDTH'(operand(WIDTH, kind_of(v, 1, 2)));
+        if (v % 4 == 1) carry = WIDTH'($signed(carry) >>> (WIDTH - SHIFT - OUT_W - 1));
+        shifted = longint'($signed(WIDTH'(sum + carry))) >>> SHIFT;
+        if (shifted > (longint'(1) <<< (OUT_W - 1)) - 1) expected = {1'b0, {(OUT_W - 1) {1'b1}}};
+        else if (shifted < -(longint'(1) <<< (OUT_W - 1))) expected = {1'b1, {(OUT_W - 1) {1'b0}}};
+        else expected = OUT_W'(shifted);
+        limit_hits[expected == {1'b0, {(OUT_W - 1) {1'b1}}} ? 0 :
+                   expected == {1'b1, {(OUT_W - 1) {1'b0}}} ? 1 : 2]++;
+        #1;
+        if (value !== expected) begin
+          fail($sformatf("clip %0d: %h + %h gave %0d, expected %0d", k, sum, carry, value, expected
+               ));
+        end
+      end
+      if (limit_hits[0] == 0 || limit_hits[1] == 0 || limit_hits[2] == 0) begin
+        fail($sformatf(
+             "clip %0d: high %0d, low %0d, inside %0d results",
+             k,
+             limit_hits[0],
+             limit_hits[1],
+             limit_hits[2]
+             ));
       end
       done++;
     end
@@ -186,9 +273,9 @@ module tb;
   // Verdict
   // -------------------------------------------------------------------------
   initial begin
-    wait (done == TREES + ADDERS + MULS);
-    $display("%0d trees, %0d adders and %0d multipliers, %0d vectors each", TREES, ADDERS, MULS,
-             VECTORS);
+    wait (done == TREES + ADDERS + MULS + CLIPS);
+    $display("%0d trees, %0d adders, %0d multipliers and %0d saturating adders, %0d vectors each",
+             TREES, ADDERS, MULS, CLIPS, VECTORS);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
