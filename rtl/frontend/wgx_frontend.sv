@@ -40,12 +40,6 @@ module wgx_frontend
   localparam int X_MIN = -(1 << (X_W - 1));
   localparam int Y_MAX = (1 << (Y_W_FE - 1)) - 1;
   localparam int Y_MIN = -(1 << (Y_W_FE - 1));
-  localparam int FE_MAX = (1 << (FE_W - 1)) - 1;
-  localparam int FE_MIN = -(1 << (FE_W - 1));
-  localparam int FE_TOP = GAIN_DROP + FE_W - 1;
-  localparam int GAIN_LOW_W = GAIN_DROP + FE_W / 2 - 1;
-  localparam int GAIN_HIGH_W = GPROD_W - GAIN_LOW_W;
-  localparam int GAIN_CHECK_W = GPROD_W - FE_TOP;
   localparam int WORD_W = ASYM_PROD_W + 1;
   localparam int ASYM_W = 10;
 
@@ -334,14 +328,9 @@ module wgx_frontend
     else gain_use_r <= gain_nxt[GACC_W-1:GAIN_FRAC];
   end
 
-  // The high half of the product is added for both carries and each result
-  // checked for range before the low carry picks one.
   for (genvar k = 0; k < LANES; k++) begin : g_gain
-    logic [ GPROD_W-1:0]                  sum;
-    logic [ GPROD_W-1:0]                  carry;
-    logic [GAIN_LOW_W:0]                  low;
-    logic [         1:0][GAIN_HIGH_W-1:0] high;
-    fe_t  [         1:0]                  result;
+    logic [GPROD_W-1:0] sum;
+    logic [GPROD_W-1:0] carry;
 
     wgx_booth_mul #(
         .A_W(GAIN_W + 1),
@@ -355,35 +344,15 @@ module wgx_frontend
         .o_carry (carry)
     );
 
-    wgx_add_fast #(
-        .WIDTH(GAIN_LOW_W + 1)
-    ) u_low (
-        .i_a    ({1'b0, sum[GAIN_LOW_W-1:0]}),
-        .i_b    ({1'b0, carry[GAIN_LOW_W-1:0]}),
-        .i_carry(1'b0),
-        .o_sum  (low)
+    wgx_add_clip #(
+        .WIDTH(GPROD_W),
+        .SHIFT(GAIN_DROP),
+        .OUT_W(FE_W)
+    ) u_clip (
+        .i_sum  (sum),
+        .i_carry(carry),
+        .o_value(out_nxt[k])
     );
-
-    for (genvar c = 0; c < 2; c++) begin : g_high
-      wgx_add_fast #(
-          .WIDTH(GAIN_HIGH_W)
-      ) u_high (
-          .i_a    (sum[GPROD_W-1:GAIN_LOW_W]),
-          .i_b    (carry[GPROD_W-1:GAIN_LOW_W]),
-          .i_carry(c == 1),
-          .o_sum  (high[c])
-      );
-
-      always_comb begin
-        if (&high[c][GAIN_HIGH_W-1-:GAIN_CHECK_W] | ~|high[c][GAIN_HIGH_W-1-:GAIN_CHECK_W]) begin
-          result[c] = {high[c][FE_TOP-GAIN_LOW_W:0], low[GAIN_LOW_W-1:GAIN_DROP]};
-        end else begin
-          result[c] = high[c][GAIN_HIGH_W-1] ? fe_t'(FE_MIN) : fe_t'(FE_MAX);
-        end
-      end
-    end
-
-    assign out_nxt[k] = result[low[GAIN_LOW_W]];
   end
 
   always_ff @(posedge i_clk) begin
