@@ -73,40 +73,6 @@ module wgx_timing_farrow
   localparam int CUBIC_BOUND = ((order_gain(ORDER_W'(FARROW_ORDER - 1)) << (FE_W - 1)) >> DROP) + 1;
   localparam bit CUBIC_CLIPS = CUBIC_BOUND > CUBIC_MAX;
   localparam int ROWS = 2 * GROUPS;
-  localparam int LOW_SUM_W = SUM_W / 2;
-
-  typedef logic [SUM_W-1:0] word_t;
-  typedef word_t [1:0] pair_t;
-
-  // Full adders across a word
-  function automatic pair_t add_three(input word_t a, input word_t b, input word_t c);
-    pair_t pair;
-    pair[0] = a ^ b ^ c;
-    pair[1] = ((a & b) | (a & c) | (b & c)) << 1;
-    return pair;
-  endfunction
-
-  // Carry-save tree of ROWS = 6 rows in three full-adder levels
-  function automatic pair_t compress(input word_t [ROWS-1:0] rows);
-    pair_t level1_a;
-    pair_t level1_b;
-    pair_t level2;
-    level1_a = add_three(rows[0], rows[1], rows[2]);
-    level1_b = add_three(rows[3], rows[4], rows[5]);
-    level2   = add_three(level1_a[0], level1_a[1], level1_b[0]);
-    return add_three(level2[0], level2[1], level1_b[1]);
-  endfunction
-
-  // Carry-select adder of a carry-save pair
-  function automatic word_t add_pair(input pair_t pair);
-    logic [        LOW_SUM_W:0] low;
-    logic [SUM_W-LOW_SUM_W-1:0] high_carry;
-    logic [SUM_W-LOW_SUM_W-1:0] high_plain;
-    low        = {1'b0, pair[0][LOW_SUM_W-1:0]} + {1'b0, pair[1][LOW_SUM_W-1:0]};
-    high_plain = pair[0][SUM_W-1:LOW_SUM_W] + pair[1][SUM_W-1:LOW_SUM_W];
-    high_carry = pair[0][SUM_W-1:LOW_SUM_W] + pair[1][SUM_W-1:LOW_SUM_W] + 1'b1;
-    return {low[LOW_SUM_W] ? high_carry : high_plain, low[LOW_SUM_W-1:0]};
-  endfunction
 
   logic        [LANES+FARROW_TAPS-2:0][FE_W-1:0] x_r;
   logic signed [            LOW_W-1:0]           low_r         [FARROW_ORDER][LANES] [FARROW_TAPS];
@@ -164,15 +130,40 @@ module wgx_timing_farrow
   // -------------------------------------------------------------------------
   // Total, rounded to two fraction bits
   // -------------------------------------------------------------------------
+  for (genvar j = 0; j < FARROW_ORDER; j++) begin : g_order
+    for (genvar b = 0; b < LANES; b++) begin : g_base
+      logic [ ROWS-1:0][SUM_W-1:0] rows;
+      logic [SUM_W-1:0]            tree_sum;
+      logic [SUM_W-1:0]            tree_carry;
+
+      for (genvar q = 0; q < GROUPS; q++) begin : g_group
+        assign rows[q]        = SUM_W'(low_group_r[j][b][q]);
+        assign rows[GROUPS+q] = SUM_W'(high_group_r[j][b][q]) <<< SPLIT;
+      end
+
+      wgx_csa_tree #(
+          .ROWS (ROWS),
+          .WIDTH(SUM_W)
+      ) u_tree (
+          .i_rows (rows),
+          .o_sum  (tree_sum),
+          .o_carry(tree_carry)
+      );
+
+      wgx_add_fast #(
+          .WIDTH(SUM_W)
+      ) u_add (
+          .i_a    (tree_sum),
+          .i_b    (tree_carry),
+          .i_carry(1'b0),
+          .o_sum  (sum[j][b])
+      );
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < FARROW_ORDER; j++) begin
       for (int b = 0; b < LANES; b++) begin
-        word_t [ROWS-1:0] rows;
-        for (int q = 0; q < GROUPS; q++) begin
-          rows[q]        = SUM_W'(low_group_r[j][b][q]);
-          rows[GROUPS+q] = SUM_W'(high_group_r[j][b][q]) <<< SPLIT;
-        end
-        sum[j][b] = add_pair(compress(rows));
         rounded[j][b] = ROUNDED_W'(sum[j][b] >>> DROP);
         if (CUBIC_CLIPS && j == FARROW_ORDER - 1 && int'(rounded[j][b]) > CUBIC_MAX) begin
           v_nxt[j][b] = V_W'(CUBIC_MAX);
@@ -195,13 +186,6 @@ module wgx_timing_farrow
         o_v[j][b] <= v_nxt[j][b];
       end
     end
-  end
-
-  // -------------------------------------------------------------------------
-  // Elaboration checks
-  // -------------------------------------------------------------------------
-  if (ROWS != 6) begin : g_rows_check
-    $error("the total's carry-save tree takes six rows");
   end
 
 endmodule
