@@ -44,7 +44,6 @@ module wgx_timing_nco
   localparam int CAND_W = PHASE_W + 2;
   localparam int MULT = LANES + 1;
   localparam int MU_LSB = FRAC_W - MU_W;
-  localparam int LOW_W = CAND_W / 2;
 
   localparam logic [STEP_W-1:0] STEP_MIN = STEP_W'(1) << FRAC_W;
   localparam logic [STEP_W-1:0] STEP_MAX = STEP_W'(3) << FRAC_W;
@@ -53,9 +52,10 @@ module wgx_timing_nco
 
   logic signed [ STEP_W+1:0] period_sum;
   logic        [ STEP_W-1:0] period_r;
-  logic signed [ CAND_W-1:0] multiple_r  [ MULT];
-  logic signed [ CAND_W-1:0] reach_r     [ MULT];
-  logic signed [ CAND_W-1:0] offs_mult_r [LANES];
+  logic signed [ CAND_W-1:0] multiple_r   [ MULT];
+  logic signed [ CAND_W-1:0] reach_r      [ MULT];
+  logic signed [ CAND_W-1:0] offs_mult_r  [LANES];
+  logic signed [ CAND_W-1:0] offs_mult_nxt[LANES];
   logic signed [PHASE_W-1:0] phase_r;
   logic        [INDEX_W-1:0] index_r;
   logic                      gate_seen_r;
@@ -64,15 +64,15 @@ module wgx_timing_nco
   logic signed [ CAND_W-1:0] base_phase;
   logic signed [ CAND_W-1:0] correction;
   logic                      clamp;
-  logic signed [ CAND_W-1:0] past        [ MULT];
-  logic signed [ CAND_W-1:0] offs_cand   [LANES];
+  logic signed [ CAND_W-1:0] past         [ MULT];
+  logic signed [ CAND_W-1:0] offs_cand    [LANES];
   logic        [   MULT-1:0] reached;
   logic        [   MULT-1:0] first;
   logic        [COUNT_W-1:0] count;
   logic signed [PHASE_W-1:0] next_phase;
   logic                      active;
   logic        [INDEX_W-1:0] index_base;
-  logic        [INDEX_W-1:0] index_step  [ MULT];
+  logic        [INDEX_W-1:0] index_step   [ MULT];
   logic        [INDEX_W-1:0] index_next;
 
   // -------------------------------------------------------------------------
@@ -92,18 +92,6 @@ module wgx_timing_nco
     end
   end
 
-  // Carry-select adder of two words
-  function automatic logic [CAND_W-1:0] add_select(input logic [CAND_W-1:0] a,
-                                                   input logic [CAND_W-1:0] b);
-    logic [         LOW_W:0] low;
-    logic [CAND_W-LOW_W-1:0] high_carry;
-    logic [CAND_W-LOW_W-1:0] high_plain;
-    low        = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
-    high_plain = a[CAND_W-1:LOW_W] + b[CAND_W-1:LOW_W];
-    high_carry = a[CAND_W-1:LOW_W] + b[CAND_W-1:LOW_W] + 1'b1;
-    return {low[LOW_W] ? high_carry : high_plain, low[LOW_W-1:0]};
-  endfunction
-
   // The lead is added to the offset once for all lanes, so each lane add
   // has two inputs.
   assign offset_lead = CAND_W'(i_offset) + OFFS_LEAD;
@@ -117,8 +105,19 @@ module wgx_timing_nco
       reach_r[i]    <= CAND_W'(i) * $signed({4'b0000, period_r}) - BLOCK_SPAN;
     end
     for (int i = 0; i < LANES; i++) begin
-      offs_mult_r[i] <= add_select(multiple_r[i], offset_lead);
+      offs_mult_r[i] <= offs_mult_nxt[i];
     end
+  end
+
+  for (genvar i = 0; i < LANES; i++) begin : g_offset
+    wgx_add_fast #(
+        .WIDTH(CAND_W)
+    ) u_add (
+        .i_a    (multiple_r[i]),
+        .i_b    (offset_lead),
+        .i_carry(1'b0),
+        .o_sum  (offs_mult_nxt[i])
+    );
   end
 
   // -------------------------------------------------------------------------
