@@ -95,15 +95,7 @@ module tb;
         end
         #1;
         if (WIDTH'(sum + carry) !== expected) begin
-          fail($sformatf(
-               "tree %0d rows %0d width %0d: %h + %h, expected %h",
-               k,
-               ROWS,
-               WIDTH,
-               sum,
-               carry,
-               expected
-               ));
+          fail($sformatf("tree %0d: %h + %h, not %h", k, sum, carry, expected));
         end
       end
       done++;
@@ -139,16 +131,7 @@ module tb;
         expected = a + b + WIDTH'(carry);
         #1;
         if (sum !== expected) begin
-          fail($sformatf(
-               "adder %0d width %0d: %h + %h + %b gave %h, expected %h",
-               k,
-               WIDTH,
-               a,
-               b,
-               carry,
-               sum,
-               expected
-               ));
+          fail($sformatf("adder %0d: %h + %h + %b gave %h", k, a, b, carry, sum));
         end
       end
       done++;
@@ -195,16 +178,7 @@ module tb;
         #1;
         if (P_W'(sum + carry) !== expected) begin
           fail($sformatf(
-               "mul %0d %0dx%0d: %0d * %0d + %0d gave %h, expected %h",
-               k,
-               A_W,
-               B_W,
-               a,
-               b_value,
-               addend,
-               P_W'(sum + carry),
-               expected
-               ));
+               "mul %0d: %0d * %0d + %0d gave %h", k, a, b_value, addend, P_W'(sum + carry)));
         end
       end
       done++;
@@ -252,18 +226,12 @@ module tb;
                    expected == {1'b1, {(OUT_W - 1) {1'b0}}} ? 1 : 2]++;
         #1;
         if (value !== expected) begin
-          fail($sformatf("clip %0d: %h + %h gave %0d, expected %0d", k, sum, carry, value, expected
-               ));
+          fail($sformatf("clip %0d: %h + %h gave %0d, not %0d", k, sum, carry, value, expected));
         end
       end
       if (limit_hits[0] == 0 || limit_hits[1] == 0 || limit_hits[2] == 0) begin
         fail($sformatf(
-             "clip %0d: high %0d, low %0d, inside %0d results",
-             k,
-             limit_hits[0],
-             limit_hits[1],
-             limit_hits[2]
-             ));
+             "clip %0d: limits %0d %0d %0d", k, limit_hits[0], limit_hits[1], limit_hits[2]));
       end
       done++;
     end
