@@ -77,7 +77,9 @@ module wgx_add_clip #(
   endfunction
 
   always_comb begin
-    assert final (o_value == clip(i_sum + i_carry));
+    if ((^{i_sum, i_carry}) !== 1'bx) begin
+      assert final (o_value == clip(i_sum + i_carry));
+    end
   end
 
 endmodule

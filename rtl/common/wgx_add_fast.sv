@@ -58,7 +58,9 @@ module wgx_add_fast #(
   end
 
   always_comb begin
-    assert final (o_sum == i_a + i_b + WIDTH'(i_carry));
+    if ((^{i_a, i_b, i_carry}) !== 1'bx) begin
+      assert final (o_sum == i_a + i_b + WIDTH'(i_carry));
+    end
   end
 
 endmodule

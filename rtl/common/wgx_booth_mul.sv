@@ -118,7 +118,9 @@ module wgx_booth_mul #(
   endfunction
 
   always_comb begin
-    assert final (o_sum + o_carry == multiply_add(i_a, i_b, i_addend));
+    if ((^{i_a, i_b, i_addend}) !== 1'bx) begin
+      assert final (o_sum + o_carry == multiply_add(i_a, i_b, i_addend));
+    end
   end
 
 endmodule

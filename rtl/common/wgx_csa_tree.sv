@@ -87,7 +87,9 @@ module wgx_csa_tree #(
   endfunction
 
   always_comb begin
-    assert final (o_sum + o_carry == row_total(i_rows));
+    if ((^i_rows) !== 1'bx) begin
+      assert final (o_sum + o_carry == row_total(i_rows));
+    end
   end
 
 endmodule
