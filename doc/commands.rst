@@ -19,6 +19,14 @@ SETUP_COMMIT clear, since the shadow cannot have changed while the bit was
 set. DEFAULTS stores the pattern and target fields as written, values that
 no command accepts included.
 
+The push and the abort leave the register block through a register, so the
+queue and the dispatcher see them one cycle after the write to QUEUE_WORD7 is
+decided, and the AXI4-Lite write ports end at registers of the register
+block. Word 7 of the descriptor is
+held in that register, and words 0 to 6 are read from the staging words,
+which cannot change in that cycle because the B response holds off the next
+write.
+
 Counter Snapshot
 ================
 
@@ -170,7 +178,8 @@ that status.
 Abort
 =====
 
-An abort ends every armed or active command at once. The dispatcher then
+An abort ends every armed or active command in the cycle it reaches the
+dispatcher, one cycle after its write is decided. The dispatcher then
 waits until every slot is free, flushes the descriptors that were queued when
 the abort arrived and writes the abort's own record. Up to four aborts can
 wait for their records at once. Each one remembers its cookie and the number

@@ -113,7 +113,8 @@ the same cycle. The B response follows at least one cycle after both. A read
 response follows at least one cycle after the AR handshake. A write and a read
 can be in progress together. Where they meet on one register, the write takes
 effect in the cycle of its last handshake, and the read returns the value held
-in the cycle of its AR handshake.
+in the cycle of its AR handshake. A push or an abort takes effect one cycle
+later, as section 7.2 describes.
 
 An access to an address that no register occupies is answered with SLVERR,
 and a read of it returns zero. A write to a read-only register is answered
@@ -487,6 +488,43 @@ burst, and its record waits for the write responses of the bursts it had
 issued. The ABORTED records are written in engine order (primary, capture,
 stream, histogram), then the FLUSHED records, then the abort's own.
 Descriptors pushed after the abort are not flushed and run as usual.
+
+A write to QUEUE_WORD7 is decided in cycle w, the last cycle before its B
+response is presented. That is the cycle of the last of its AW and W
+handshakes, or the cycle in which a held abort is accepted. The opcode in
+staging word 0 in cycle w makes the write an abort. For a push, the fill
+level in cycle w decides whether it is refused, and QUEUE_OVERFLOW is set
+from cycle w + 1. The push or abort reaches the queue and the dispatcher in
+cycle w + 1 and takes the staging words as they stand in that cycle. No write
+can change them there, because AWREADY and WREADY are low while BVALID is
+high, so the next write is accepted in cycle w + 2 at the earliest. The table
+gives what other requests see, with cycles counted from w.
+
+=========================================== ==============================================
+Request                                     Outcome
+=========================================== ==============================================
+Read of QUEUE_STATUS or STATUS with its AR  The state before the push or abort
+handshake in cycle w or w + 1
+Read of QUEUE_STATUS with its AR handshake  The fill level counts the pushed descriptor
+in cycle w + 2
+Next push, accepted in cycle w + 2 or later Judged against a fill level that counts the
+                                            first push, so a push that fills the queue
+                                            refuses the next one with SLVERR
+Staging word write after a push or abort    Accepted in cycle w + 2 or later, and the
+                                            descriptor or cookie already taken keeps its
+                                            value
+Push accepted after an abort                Not flushed, runs as usual
+Pop by the dispatcher in cycle w or w + 1   A push is judged against the fill level
+                                            before that pop. An abort does not flush the
+                                            popped descriptor, which is retired with its
+                                            validation result (DESC_ERROR) or ABORTED
+End of a command met in cycle w + 1 or      The command keeps its own status under an
+earlier                                     abort. An end met in cycle w + 2 or later
+                                            gives ABORTED
+i_rst_n sampled low at the end of cycle     The push or abort is lost with the rest of
+w + 1                                       the state, although its B response may have
+                                            been presented in that cycle
+=========================================== ==============================================
 
 The validation rules are listed below. The first failing rule gives the cause
 in record word 1.
@@ -1137,10 +1175,11 @@ Requests                                      Outcome
 ============================================= ==================================================
 Setup write in the cycle of a commit          Refused, because SETUP_COMMIT is still set
 Counter read while it increments              Value before that cycle's increment
-Push to a full queue in the cycle of a pop    Refused with SLVERR
-Abort in the cycle a command completes        The command keeps its own status if its end
-                                              condition was met in or before that cycle,
-                                              else ABORTED
+Push to a full queue decided in the cycle of   Refused with SLVERR
+a pop
+Abort and the end of a command                The command keeps its own status if its end
+                                              condition was met in or before cycle w + 1
+                                              of the abort (section 7.2), else ABORTED
 Abort while a popped command is validated     The command is retired with its validation
                                               result (DESC_ERROR) or ABORTED
 Host read of RING_WR as a record lands        Old or new value by the AR cycle; a record
@@ -1149,7 +1188,11 @@ IRQ cause event and W1C write in one cycle    The bit stays set
 Two DMA clients ready in one cycle            Stream first, then round robin; the order
                                               of bursts between clients is otherwise free
 Write and read of one register at once        The read returns the value of its AR cycle
-Staging word write while a push is answered   The push has taken the words of its own cycle
+Staging word write while a push is answered   The push has taken the words of cycle w + 1,
+                                              before that write can be accepted
+Two pushes back to back                       The second is accepted in cycle w + 2 of the
+                                              first at the earliest, and is refused if the
+                                              first filled the queue
 Two engines end in the same cycle             Records in engine order: primary, capture,
                                               stream, histogram
 Trigger while a scope fills post or drains    Ignored and counted in the record

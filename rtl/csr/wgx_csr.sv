@@ -268,14 +268,36 @@ module wgx_csr
   // -------------------------------------------------------------------------
   // Push and abort
   // -------------------------------------------------------------------------
-  assign o_push  = push;
-  assign o_abort = abort;
+  // Both leave through a register to keep the AXI4-Lite write ports off the
+  // queue and the engines. The staging words are taken one cycle after the
+  // handshake, which is safe because the B response holds off every write
+  // in that cycle.
+  logic        push_r;
+  logic        abort_r;
+  logic [31:0] push_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_r      <= 1'b0;
+      abort_r     <= 1'b0;
+      push_word_r <= '0;
+    end else begin
+      push_r  <= push;
+      abort_r <= abort;
+      if (push) begin
+        push_word_r <= wr_data;
+      end
+    end
+  end
+
+  assign o_push  = push_r;
+  assign o_abort = abort_r;
 
   always_comb begin
     for (int i = 0; i < STAGE_WORDS; i++) begin
       o_push_desc[i] = stage_r[i];
     end
-    o_push_desc[DESC_WORDS-1] = wr_data;
+    o_push_desc[DESC_WORDS-1] = push_word_r;
   end
 
   // -------------------------------------------------------------------------
@@ -638,6 +660,7 @@ module wgx_csr
       o_axil_rresp
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(push && abort));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push_r || abort_r) |-> !wr_fire);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> commit_pending_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid |-> rd_busy_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_fire |-> !bvalid_r);

@@ -1707,17 +1707,20 @@ module tb;
       wait_status(0, 1);
       gate_rise();
       idle(12);
+      // The abort reaches the dispatcher in the cycle after the handshake,
+      // and the end is placed one cycle before, in or after that cycle.
       stage_abort(16'(16'hC010 + offset + 1));
       @(negedge clk);
-      if (offset == 1) begin
+      if (offset == 1) meas_done = 1'b1;
+      axil_write_now(12'h03C, 32'h0);
+      meas_done = 1'b0;
+      if (offset == 0) begin
         meas_done = 1'b1;
         @(negedge clk);
         meas_done = 1'b0;
       end
-      if (offset == 0) meas_done = 1'b1;
-      axil_write_now(12'h03C, 32'h0);
-      meas_done = 1'b0;
       if (offset == -1) begin
+        @(negedge clk);
         meas_done = 1'b1;
         @(negedge clk);
         meas_done = 1'b0;
@@ -1740,8 +1743,9 @@ module tb;
     for (int g = 0; g < 3; g++) send_summary(0, 0, 0);
     stage_abort(16'hC101);
     @(negedge clk);
-    summary = '{valid: 1'b1, measured: 1'b1, sync_found: 1'b0, locked: 1'b0, lock_fail: 1'b0};
     axil_write_now(12'h03C, 32'h0);
+    summary = '{valid: 1'b1, measured: 1'b1, sync_found: 1'b0, locked: 1'b0, lock_fail: 1'b0};
+    @(negedge clk);
     summary = '0;
     axil_finish_b(resp);
     expect_record(OP_MEASURE, ST_SYNC_FAIL, 16'hC100, DERR_NONE, 1);
@@ -1796,6 +1800,164 @@ module tb;
     wait_records();
   endtask
 
+
+  // -------------------------------------------------------------------------
+  // Push and abort timing
+  // -------------------------------------------------------------------------
+  // Offers a write to QUEUE_WORD7 or QUEUE_WORD0 from the negedge the caller
+  // has reached until it is taken, and returns the cycle of the handshake at
+  // the next negedge. BREADY stays high throughout.
+  task automatic offer_write(logic [11:0] addr, logic [31:0] data, output int unsigned handshake);
+    u_host.bready  = 1'b1;
+    u_host.awaddr  = addr;
+    u_host.wdata   = data;
+    u_host.awvalid = 1'b1;
+    u_host.wvalid  = 1'b1;
+    @(posedge clk);
+    while (!(u_host.awready && u_host.wready)) @(posedge clk);
+    handshake = cycle;
+    @(negedge clk);
+    u_host.awvalid = 1'b0;
+    u_host.wvalid  = 1'b0;
+  endtask
+
+  // Reads QUEUE_STATUS with its AR handshake at the next rising edge
+  task automatic read_queue_now(output logic [31:0] data, output int unsigned handshake);
+    u_host.araddr  = 12'h040;
+    u_host.arvalid = 1'b1;
+    u_host.rready  = 1'b1;
+    @(posedge clk);
+    check(u_host.arready, "queue status read not taken at once");
+    if (u_host.awvalid) check(u_host.awready && u_host.wready, "write beside the read not taken");
+    handshake = cycle;
+    @(negedge clk);
+    u_host.arvalid = 1'b0;
+    u_host.awvalid = 1'b0;
+    u_host.wvalid  = 1'b0;
+    while (!u_host.rvalid) @(negedge clk);
+    data = u_host.rdata;
+    @(negedge clk);
+    u_host.rready = 1'b0;
+  endtask
+
+  // BREADY is dropped after the edge that takes the last response
+  task automatic release_host();
+    @(negedge clk);
+    u_host.bready = 1'b0;
+    idle(2);
+  endtask
+
+  task automatic stage_words(desc_t d);
+    for (int i = 0; i < DESC_WORDS - 1; i++) wr(12'(12'h020 + 4 * i), d[i]);
+  endtask
+
+  task automatic test_push_abort_timing();
+    int unsigned w;
+    int unsigned w2;
+    int unsigned r;
+    logic [31:0] data;
+    desc_t       d;
+    $display("test: push and abort against the next accesses");
+    do_reset();
+
+    // The measure stays armed, so later descriptors stay queued
+    push_desc_words(measure_desc(16'hD000, 48'd0));
+    wait_status(0, 1);
+    rd_check(12'h040, 32'h200);
+
+    // Queue status read in cycle w, w + 1 and w + 2 of a push
+    for (int lag = 0; lag <= 2; lag++) begin
+      d = measure_desc(16'(16'hD001 + lag), 48'd0);
+      stage_words(d);
+      if (lag == 0) begin
+        u_host.bready  = 1'b1;
+        u_host.awaddr  = 12'h03C;
+        u_host.wdata   = d[7];
+        u_host.awvalid = 1'b1;
+        u_host.wvalid  = 1'b1;
+        read_queue_now(data, r);
+        w = r;
+      end else begin
+        offer_write(12'h03C, d[7], w);
+        repeat (lag - 1) @(negedge clk);
+        read_queue_now(data, r);
+      end
+      check(r == w + lag, $sformatf("read %0d cycles after the push, planned %0d", r - w, lag));
+      check(data == ((lag == 0) ? 32'h200 : (lag == 1) ? 32'h001 : 32'h003),
+            $sformatf("queue status %h read %0d cycles after a push", data, lag));
+      release_host();
+    end
+    rd_check(12'h040, 32'h003);
+
+    // Abort, a queue status read in cycle w + 1 that still counts the
+    // queued descriptors, and a push staged straight behind it that runs
+    stage_abort(16'hD100);
+    expect_record(OP_MEASURE, ST_ABORTED, 16'hD000);
+    for (int i = 1; i <= 3; i++) expect_record(OP_MEASURE, ST_FLUSHED, 16'(16'hD000 + i));
+    expect_record(OP_ABORT, ST_DONE, 16'hD100);
+    d = measure_desc(16'hD101, 48'd0);
+    offer_write(12'h03C, 32'h0, w);
+    read_queue_now(data, r);
+    check(r == w + 1 && data == 32'h003,
+          $sformatf("queue status %h in the cycle after an abort", data));
+    release_host();
+    stage_abort(16'hD102);
+    offer_write(12'h03C, 32'h0, w);
+    offer_write(12'h020, d[0], w2);
+    check(w2 == w + 2, $sformatf("staging write %0d cycles after an abort", w2 - w));
+    offer_write(12'h03C, d[7], w2);
+    check(w2 == w + 4 && u_host.bresp == AXI_RESP_OKAY, "push behind an abort");
+    release_host();
+    expect_record(OP_ABORT, ST_DONE, 16'hD102);
+    wait_records();
+    rd_check(12'h040, 32'h200);
+    rd_check(12'h00C, 32'h1);
+
+    // A second push straight behind a push is taken two cycles later, and
+    // the push that fills the queue refuses it
+    for (int i = 1; i < QUEUE_DEPTH; i++) push_desc_words(measure_desc(16'(16'hD110 + i), 48'd0));
+    rd_check(12'h040, 32'h00F);
+    d = measure_desc(16'hD130, 48'd0);
+    stage_words(d);
+    offer_write(12'h03C, d[7], w);
+    check(u_host.bvalid && u_host.bresp == AXI_RESP_OKAY, "push into the last entry refused");
+    offer_write(12'h03C, d[7], w2);
+    check(w2 == w + 2, $sformatf("second push taken %0d cycles after the first", w2 - w));
+    check(u_host.bvalid && u_host.bresp == AXI_RESP_SLVERR, "push to a full queue accepted");
+    release_host();
+    rd_check(12'h040, 32'h110);
+    rd_check(12'h010, 32'h2);
+    do_reset();
+
+    // Reset in cycle w + 1 or w + 2 of a push or an abort
+    for (int variant = 0; variant < 4; variant++) begin
+      push_desc_words(measure_desc(16'hD200, 48'd0));
+      wait_status(0, 1);
+      if (variant < 2) begin
+        d = measure_desc(16'(16'hD201 + variant), 48'd0);
+        stage_words(d);
+      end else begin
+        stage_abort(16'(16'hD201 + variant));
+        d[7] = 32'h0;
+      end
+      offer_write(12'h03C, d[7], w);
+      if (variant % 2 == 1) @(negedge clk);
+      rst_n         = 1'b0;
+      u_host.bready = 1'b0;
+      idle(3);
+      expected.delete();
+      records_seen = 0;
+      model_reset();
+      stub_defaults();
+      rst_n = 1'b1;
+      rd_check(12'h040, 32'h200);
+      rd_check(12'h00C, 32'h0);
+      idle(100);
+      check(records_seen == 0 && stub_arms(ENG_PRIMARY) == 0,
+            $sformatf("record or arm after a reset behind a push or abort (variant %0d)", variant));
+    end
+    do_reset();
+  endtask
 
   // -------------------------------------------------------------------------
   // Engine tests
@@ -2323,6 +2485,7 @@ module tb;
     test_aborts();
     test_abort_timing();
     test_reset_mid_traffic();
+    test_push_abort_timing();
     test_engine_dispatch();
     test_gate_ownership();
     test_defaults();
