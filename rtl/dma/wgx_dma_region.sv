@@ -54,6 +54,9 @@ module wgx_dma_region
   localparam logic [1:0] SETTLE_GRANT = 2'd2;
   localparam logic [1:0] SETTLE_WANT = 2'd1;
 
+  logic [    BLOCK_W-1:0] base_r;
+  logic [           23:0] size_r;
+  logic [           23:0] offset_r;
   logic                   active_r;
   logic                   calc_r;
   logic                   closing_r;
@@ -80,6 +83,17 @@ module wgx_dma_region
   logic                   enough;
   logic                   open_ok;
   logic                   done;
+
+  // -------------------------------------------------------------------------
+  // Window
+  // -------------------------------------------------------------------------
+  // The window is copied in reset too, so a region opened in the first cycle
+  // after reset sees it. The region address is added in the cycle after
+  // open, which keeps the ports off the full-width adder.
+  always_ff @(posedge i_clk) begin
+    base_r <= i_window.base[AXI_ADDR_W-1:8];
+    size_r <= i_window.size[31:8];
+  end
 
   // -------------------------------------------------------------------------
   // Region limit
@@ -140,6 +154,7 @@ module wgx_dma_region
       error_r       <= 1'b0;
       bytes_r       <= '0;
       addr_r        <= '0;
+      offset_r      <= '0;
       length_r      <= '0;
       left_r        <= '0;
       remaining_r   <= '0;
@@ -161,14 +176,15 @@ module wgx_dma_region
         full_r    <= 1'b0;
         error_r   <= 1'b0;
         bytes_r   <= '0;
-        addr_r    <= {i_window.base[AXI_ADDR_W-1:8] + BLOCK_W'(i_offset[31:8]), 4'b0000};
+        offset_r  <= i_offset[31:8];
         length_r  <= i_length[31:4];
-        left_r    <= {1'b0, i_window.size[31:8]} - {1'b0, i_offset[31:8]};
+        left_r    <= {1'b0, size_r} - {1'b0, i_offset[31:8]};
       end
 
-      // limits, one cycle after open
+      // address and limits, one cycle after open
       if (calc_r) begin
         calc_r       <= 1'b0;
+        addr_r       <= {base_r + BLOCK_W'(offset_r), 4'b0000};
         remaining_r  <= limit;
         issue_left_r <= limit;
         full_r       <= (limit == '0);

@@ -50,6 +50,7 @@ module wgx_dma_ring
   logic [         23:0] slots_r;
   logic [         15:0] mask_r;
   logic [         15:0] slot_r;
+  logic [  BLOCK_W-1:0] base_r;
   logic [  BLOCK_W-1:0] block_r;
   logic                 full_r;
   logic [PENDING_W-1:0] pending_r;
@@ -80,6 +81,10 @@ module wgx_dma_ring
   // Slot address
   // -------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
+    base_r <= i_window.base[AXI_ADDR_W-1:8];
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mask_r  <= '0;
       slot_r  <= '0;
@@ -87,7 +92,7 @@ module wgx_dma_ring
     end else begin
       mask_r  <= slots_r[15:0] - 1'b1;
       slot_r  <= issue_r & mask_r;
-      block_r <= i_window.base[AXI_ADDR_W-1:8] + BLOCK_W'(slot_r);
+      block_r <= base_r + BLOCK_W'(slot_r);
     end
   end
 
