@@ -67,6 +67,7 @@ module wgx_stream
   logic [       31:0] region_offset_r;
   logic [       31:0] region_length_r;
   logic               open_r;
+  logic [       23:0] window_size_r;
   logic [       24:0] window_left;
   logic [ ROOM_W-1:0] left_beats;
   logic [ ROOM_W-1:0] length_beats;
@@ -90,10 +91,15 @@ module wgx_stream
     end
   end
 
+  // The window is copied in reset too, as the DMA copies it
+  always_ff @(posedge i_clk) begin
+    window_size_r <= i_window.size[31:8];
+  end
+
   // The region is cut at the window end as the DMA cuts it, so the last beat
   // of the region is known ahead and can take the trailer.
   always_comb begin
-    window_left  = {1'b0, i_window.size[31:8]} - {1'b0, region_offset_r[31:8]};
+    window_left  = {1'b0, window_size_r} - {1'b0, region_offset_r[31:8]};
     left_beats   = window_left[24] ? '0 : {window_left[23:0], 4'h0};
     length_beats = region_length_r[31:4];
     capacity     = left_beats;
@@ -377,11 +383,13 @@ module wgx_stream
   logic [CNT_W-1:0] bits_written_r;
   logic [     31:0] beats_r;
 
+  // The results clear in the open cycle rather than at arm, which keeps the
+  // arm pulse off the wide adders. Nothing is pushed or accepted there.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bits_written_r <= '0;
       beats_r        <= '0;
-    end else if (arm) begin
+    end else if (state_r == SS_OPEN) begin
       bits_written_r <= '0;
       beats_r        <= '0;
     end else begin
@@ -476,6 +484,7 @@ module wgx_stream
   // -------------------------------------------------------------------------
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.arm |-> state_r == SS_IDLE);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) live |-> room_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == SS_OPEN |-> !accepted);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> i_dma_rsp.ready && !first_valid_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_req.valid |-> state_r != SS_IDLE);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
