@@ -31,92 +31,105 @@ module wgx_stats_cnt
   localparam logic [HI_W-1:0] HI_MAX_POS = {1'b0, {(HI_W - 1) {1'b1}}};
   localparam logic [HI_W-1:0] HI_MIN_NEG = {1'b1, {(HI_W - 1) {1'b0}}};
 
-  logic [   WIDTH-1:0] value_r;
-  logic                saturated_r;
-  logic [   WIDTH-1:0] base;
-  logic                saturated_in;
-  logic [      LO-1:0] inc_lo;
-  logic                inc_neg;
-  logic [        LO:0] lo_sum;
-  logic                carry;
-  logic [    HI_W-1:0] hi;
-  logic [    HI_W-1:0] hi_up;
-  logic [    HI_W-1:0] hi_down;
-  logic [INC_HI_W-1:0] inc_hi;
-  logic [SUM_HI_W-1:0] hi_sum;
-  logic [   WIDTH-1:0] value_nxt;
-  logic                saturated_nxt;
+  typedef struct packed {
+    logic             saturated;
+    logic [WIDTH-1:0] value;
+  } count_t;
 
-  assign base         = i_clear ? '0 : value_r;
-  assign saturated_in = !i_clear && saturated_r;
+  logic   [WIDTH-1:0] value_r;
+  logic               saturated_r;
+  count_t             counted;
+  count_t             restarted;
+  count_t             count_nxt;
 
   // -------------------------------------------------------------------------
-  // Low part and carry into the high part
+  // One step from a base value
   // -------------------------------------------------------------------------
   // The high part only moves by one, so its incremented and decremented
-  // values are formed beside the low add and chosen by the carry. i_hold
-  // arrives late, so it picks the unchanged value at the end instead of
-  // clearing the increment.
-  always_comb begin
+  // values are formed beside the low add and chosen by the carry.
+  function automatic count_t advance(logic [WIDTH-1:0] base, logic saturated_in,
+                                     logic [INC_W-1:0] inc);
+    logic   [      LO-1:0] inc_lo;
+    logic                  inc_neg;
+    logic   [        LO:0] lo_sum;
+    logic                  carry;
+    logic   [    HI_W-1:0] hi;
+    logic   [    HI_W-1:0] hi_up;
+    logic   [    HI_W-1:0] hi_down;
+    logic   [INC_HI_W-1:0] inc_hi;
+    logic   [SUM_HI_W-1:0] hi_sum;
+    count_t                result;
+
     inc_hi = '0;
     if (SIGNED) begin
-      inc_lo  = LO'($signed(i_inc));
-      inc_neg = i_inc[INC_W-1];
+      inc_lo  = LO'($signed(inc));
+      inc_neg = inc[INC_W-1];
     end else begin
-      inc_lo  = LO'(i_inc);
+      inc_lo  = LO'(inc);
       inc_neg = 1'b0;
       if (WIDE_INC) begin
-        inc_hi = INC_HI_W'(i_inc >> LO);
+        inc_hi = INC_HI_W'(inc >> LO);
       end
     end
-  end
 
-  assign lo_sum  = {1'b0, base[LO-1:0]} + {1'b0, inc_lo};
-  assign carry   = lo_sum[LO];
-  assign hi      = base[WIDTH-1:LO];
-  assign hi_up   = hi + HI_W'(1);
-  assign hi_down = hi - HI_W'(1);
-  assign hi_sum  = SUM_HI_W'(hi) + SUM_HI_W'(inc_hi) + SUM_HI_W'(carry);
+    lo_sum           = {1'b0, base[LO-1:0]} + {1'b0, inc_lo};
+    carry            = lo_sum[LO];
+    hi               = base[WIDTH-1:LO];
+    hi_up            = hi + HI_W'(1);
+    hi_down          = hi - HI_W'(1);
+    hi_sum           = SUM_HI_W'(hi) + SUM_HI_W'(inc_hi) + SUM_HI_W'(carry);
 
-  always_comb begin
-    value_nxt     = {hi, lo_sum[LO-1:0]};
-    saturated_nxt = saturated_in;
+    result.value     = {hi, lo_sum[LO-1:0]};
+    result.saturated = saturated_in;
     if (saturated_in) begin
-      value_nxt = base;
+      result.value = base;
     end else if (!SIGNED && WIDE_INC) begin
       if ((hi_sum >> HI_W) != '0) begin
-        value_nxt     = '1;
-        saturated_nxt = 1'b1;
+        result.value     = '1;
+        result.saturated = 1'b1;
       end else begin
-        value_nxt = {hi_sum[HI_W-1:0], lo_sum[LO-1:0]};
+        result.value = {hi_sum[HI_W-1:0], lo_sum[LO-1:0]};
       end
     end else if (!SIGNED) begin
       if (carry && (hi == HI_ONES)) begin
-        value_nxt     = '1;
-        saturated_nxt = 1'b1;
+        result.value     = '1;
+        result.saturated = 1'b1;
       end else if (carry) begin
-        value_nxt = {hi_up, lo_sum[LO-1:0]};
+        result.value = {hi_up, lo_sum[LO-1:0]};
       end
     end else begin
       if (carry && !inc_neg) begin
         if (hi == HI_MAX_POS) begin
-          value_nxt     = {HI_MAX_POS, {LO{1'b1}}};
-          saturated_nxt = 1'b1;
+          result.value     = {HI_MAX_POS, {LO{1'b1}}};
+          result.saturated = 1'b1;
         end else begin
-          value_nxt = {hi_up, lo_sum[LO-1:0]};
+          result.value = {hi_up, lo_sum[LO-1:0]};
         end
       end else if (!carry && inc_neg) begin
         if (hi == HI_MIN_NEG) begin
-          value_nxt     = {HI_MIN_NEG, {LO{1'b0}}};
-          saturated_nxt = 1'b1;
+          result.value     = {HI_MIN_NEG, {LO{1'b0}}};
+          result.saturated = 1'b1;
         end else begin
-          value_nxt = {hi_down, lo_sum[LO-1:0]};
+          result.value = {hi_down, lo_sum[LO-1:0]};
         end
       end
     end
+    return result;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Next value
+  // -------------------------------------------------------------------------
+  // The step from zero is formed beside the step from the register, and the
+  // clear picks between them at the end. i_clear has a wide fan-out and
+  // i_hold arrives late, so neither sits in front of the adders.
+  assign counted   = advance(value_r, saturated_r, i_inc);
+  assign restarted = advance('0, 1'b0, i_inc);
+
+  always_comb begin
+    count_nxt = i_clear ? restarted : counted;
     if (i_hold) begin
-      value_nxt     = base;
-      saturated_nxt = saturated_in;
+      count_nxt = i_clear ? '0 : {saturated_r, value_r};
     end
   end
 
@@ -125,8 +138,8 @@ module wgx_stats_cnt
       value_r     <= '0;
       saturated_r <= 1'b0;
     end else begin
-      value_r     <= value_nxt;
-      saturated_r <= saturated_nxt;
+      value_r     <= count_nxt.value;
+      saturated_r <= count_nxt.saturated;
     end
   end
 

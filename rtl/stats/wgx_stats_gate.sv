@@ -90,26 +90,38 @@ module wgx_stats_gate
   // -------------------------------------------------------------------------
   // Stage 1: gating and exact stop
   // -------------------------------------------------------------------------
-  cblk_t                  blk;
-  stats_ctx_t             blk_ctx;
-  logic       [CNT_W-1:0] left_r;
-  logic                   done_r;
-  logic                   found_r;
-  logic                   locked_r;
-  logic                   failed_r;
-  logic       [CNT_W-1:0] left_in;
-  logic                   done_in;
-  logic                   clear;
-  logic                   counting;
-  logic                   fail_now;
-  logic                   stop_now;
-  logic                   end_now;
-  logic       [LANES-1:0] keep;
-  logic                   found_acc;
-  logic                   locked_acc;
-  logic                   failed_acc;
-  p1_t                    p1_nxt;
-  p1_t                    p1_r;
+  localparam int LOW_W = 8;
+
+  cblk_t                      blk;
+  stats_ctx_t                 blk_ctx;
+  logic       [    CNT_W-1:0] left_r;
+  logic                       done_r;
+  logic                       found_r;
+  logic                       locked_r;
+  logic                       failed_r;
+  logic       [    CNT_W-1:0] left_in;
+  logic       [    CNT_W-1:0] left_after;
+  logic                       left_reached;
+  logic                       limit_reached;
+  logic                       kept_reached;
+  logic       [CNT_W-1:LOW_W] left_down_r;
+  logic       [CNT_W-1:LOW_W] limit_down;
+  logic       [CNT_W-1:LOW_W] high_in;
+  logic       [CNT_W-1:LOW_W] high_down_in;
+  logic       [CNT_W-1:LOW_W] down_after;
+  logic       [      LOW_W:0] low_after;
+  logic                       done_in;
+  logic                       clear;
+  logic                       counting;
+  logic                       fail_now;
+  logic                       stop_now;
+  logic                       end_now;
+  logic       [    LANES-1:0] keep;
+  logic                       found_acc;
+  logic                       locked_acc;
+  logic                       failed_acc;
+  p1_t                        p1_nxt;
+  p1_t                        p1_r;
 
   assign blk      = chk_d_r[ERR_LATENCY-1];
   assign blk_ctx  = pre_r.ctx;
@@ -123,14 +135,39 @@ module wgx_stats_gate
   // slip of that block is not counted.
   assign fail_now = counting && blk.lock_fail;
 
-  // the bit that brings CHECKED to the limit is the last one counted
+  // The bit that brings CHECKED to the limit is the last one counted. A
+  // block takes at most LANES from the count left, so only its low byte is
+  // subtracted, and the borrow picks the high part or the high part less
+  // one, which is kept in a register beside it.
+  function automatic logic reaches(logic [CNT_W-1:0] left, logic [COUNT_W-1:0] count);
+    return (left <= CNT_W'(LANES)) && (CNT_W'(count) >= left);
+  endfunction
+
+  assign limit_reached = reaches(blk_ctx.bits_limit, pre_r.checked_count);
+  assign kept_reached  = reaches(left_r, pre_r.checked_count);
+  assign limit_down    = blk_ctx.bits_limit[CNT_W-1:LOW_W] - 1'b1;
+  assign left_reached  = clear ? limit_reached : kept_reached;
+  assign high_in       = left_in[CNT_W-1:LOW_W];
+  assign high_down_in  = clear ? limit_down : left_down_r;
+  assign low_after     = {1'b0, left_in[LOW_W-1:0]} - (LOW_W + 1)'(pre_r.checked_count);
+
   always_comb begin
-    stop_now = counting && (blk_ctx.bits_limit != '0) && (left_in <= CNT_W'(LANES))
-            && (CNT_W'(pre_r.checked_count) >= left_in);
-    keep = pre_r.fail_keep;
+    left_after = {high_in, low_after[LOW_W-1:0]};
+    down_after = high_down_in;
+    if (low_after[LOW_W]) begin
+      left_after[CNT_W-1:LOW_W] = high_down_in;
+      down_after                = high_down_in - 1'b1;
+    end
+  end
+
+  // A stop leaves at most LANES bits, so the lane compares need only the low
+  // bits of left_in.
+  always_comb begin
+    stop_now = counting && (blk_ctx.bits_limit != '0) && left_reached;
+    keep     = pre_r.fail_keep;
     if (stop_now) begin
       for (int j = 0; j < LANES; j++) begin
-        keep[j] = pre_r.fail_keep[j] && (CNT_W'(pre_r.checked_before[j]) < left_in);
+        keep[j] = pre_r.fail_keep[j] && ({1'b0, pre_r.checked_before[j]} < left_in[COUNT_W:0]);
       end
     end
   end
@@ -179,12 +216,13 @@ module wgx_stats_gate
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      left_r   <= '0;
-      done_r   <= 1'b0;
-      found_r  <= 1'b0;
-      locked_r <= 1'b0;
-      failed_r <= 1'b0;
-      p1_r     <= '0;
+      left_r      <= '0;
+      left_down_r <= '1;
+      done_r      <= 1'b0;
+      found_r     <= 1'b0;
+      locked_r    <= 1'b0;
+      failed_r    <= 1'b0;
+      p1_r        <= '0;
     end else begin
       p1_r <= p1_nxt;
       if (blk.hdr.valid) begin
@@ -193,9 +231,11 @@ module wgx_stats_gate
         failed_r <= failed_acc;
         done_r   <= done_in || end_now;
         if (counting && !stop_now) begin
-          left_r <= left_in - CNT_W'(pre_r.checked_count);
+          left_r      <= left_after;
+          left_down_r <= down_after;
         end else begin
-          left_r <= left_in;
+          left_r      <= left_in;
+          left_down_r <= high_down_in;
         end
       end
     end
@@ -207,6 +247,9 @@ module wgx_stats_gate
   // Assertions
   // -------------------------------------------------------------------------
   assert property (@(posedge i_clk) disable iff (!i_rst_n) blk.hdr.valid == i_err.hdr.valid);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   left_down_r == left_r[CNT_W-1:LOW_W] - 1'b1);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_chk.hdr.valid |-> ((i_chk.error & ~i_chk.checked) == '0));
