@@ -34,18 +34,6 @@ module wgx_checker
     return {low[COUNT_W] ? value[31:COUNT_W] - 1'b1 : value[31:COUNT_W], low[COUNT_W-1:0]};
   endfunction
 
-  function automatic logic [31:0] plus_step(logic [31:0] value, logic signed [5:0] amount);
-    logic signed [9:0] low;
-    low = $signed({2'b00, value[7:0]}) + 10'(amount);
-    if (low[9]) begin
-      return {value[31:8] - 1'b1, low[7:0]};
-    end else if (low[8]) begin
-      return {value[31:8] + 1'b1, low[7:0]};
-    end else begin
-      return {value[31:8], low[7:0]};
-    end
-  endfunction
-
   typedef struct packed {
     logic                  user;
     pattern_e              pattern;
@@ -462,14 +450,42 @@ module wgx_checker
   // position_r is the pattern position of the next data bit. A resolved slip
   // moves it by -s from the block after the relock.
   logic        [31:0] position_r;
+  logic        [31:8] high_up_r;
+  logic        [31:8] high_down_r;
   logic        [31:0] position_in;
+  logic        [31:8] high_up_in;
+  logic        [31:8] high_down_in;
+  logic        [31:0] position_nxt;
+  logic        [31:8] high_up_nxt;
+  logic        [31:8] high_down_nxt;
+  logic signed [ 9:0] low_sum;
   cblk_t              chk_nxt;
   logic signed [ 5:0] step;
 
-  // the position moves by the data bits less a resolved slip, a small step
-  // that is formed before the wide add
-  assign position_in = k4_r.chk.hdr.first ? '0 : position_r;
-  assign step        = 6'(k4_r.count) - 6'(k4_r.shift);
+  // The position moves by the data bits less a resolved slip, a small step
+  // that is formed before the add of the low byte. The high part moves by
+  // at most one, and its neighbours are kept in registers beside it, so the
+  // carry of the low byte only selects.
+  assign position_in  = k4_r.chk.hdr.first ? '0 : position_r;
+  assign high_up_in   = k4_r.chk.hdr.first ? 24'd1 : high_up_r;
+  assign high_down_in = k4_r.chk.hdr.first ? '1 : high_down_r;
+  assign step         = 6'(k4_r.count) - 6'(k4_r.shift);
+  assign low_sum      = $signed({2'b00, position_in[7:0]}) + 10'(step);
+
+  always_comb begin
+    position_nxt  = {position_in[31:8], low_sum[7:0]};
+    high_up_nxt   = high_up_in;
+    high_down_nxt = high_down_in;
+    if (low_sum[9]) begin
+      position_nxt[31:8] = high_down_in;
+      high_up_nxt        = position_in[31:8];
+      high_down_nxt      = high_down_in - 1'b1;
+    end else if (low_sum[8]) begin
+      position_nxt[31:8] = high_up_in;
+      high_up_nxt        = high_up_in + 1'b1;
+      high_down_nxt      = position_in[31:8];
+    end
+  end
 
   always_comb begin
     chk_nxt          = k4_r.chk;
@@ -478,12 +494,16 @@ module wgx_checker
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      position_r <= '0;
-      o_chk      <= '0;
+      position_r  <= '0;
+      high_up_r   <= 24'd1;
+      high_down_r <= '1;
+      o_chk       <= '0;
     end else begin
       o_chk <= chk_nxt;
       if (k4_r.chk.hdr.valid) begin
-        position_r <= plus_step(position_in, step);
+        position_r  <= position_nxt;
+        high_up_r   <= high_up_nxt;
+        high_down_r <= high_down_nxt;
       end
     end
   end
@@ -495,6 +515,9 @@ module wgx_checker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_sync.hdr.valid
     || (((i_sync.data >> k1_nxt.offset) & ~((LANES'(1) << k1_nxt.count) - 1)) == '0));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    high_up_r == position_r[31:8] + 1'b1 && high_down_r == position_r[31:8] - 1'b1);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_chk.error & ~o_chk.checked) == '0);
 

@@ -164,18 +164,28 @@ module wgx_chk_align
   run_t [ALIGNS-1:0]              align_search;
   run_t [ALIGNS-1:0]              align_nxt;
 
+  // The restart lane arrives late, so the lanes at which each run reaches
+  // verify_len are compared for every lane the restart can fall on, and the
+  // restart lane only picks one of them.
   always_comb begin
-    logic [COUNT_W-1:0] run;
     logic [COUNT_W-1:0] kept;
+    logic [  LANES-1:0] kept_lane;
+    logic [  LANES-1:0] zero_lane;
+    for (int j = 0; j < LANES; j++) begin
+      zero_lane[j] = i_run_lane_ok[j] && (i_run_lane[j] == '0);
+    end
     for (int s = 0; s < ALIGNS; s++) begin
-      run = '0;
+      align_restart[s]      = '0;
+      align_restart_lane[s] = (i_restart_lane == '0) ? zero_lane : '0;
       for (int b = 0; b < LANES; b++) begin
         kept = (trail_match[s] < i_tail_after[b]) ? trail_match[s] : i_tail_after[b];
-        run  = run | (i_restart_lane[b] ? kept : '0);
-      end
-      align_restart[s] = run;
-      for (int j = 0; j < LANES; j++) begin
-        align_restart_lane[s][j] = i_run_lane_ok[j] && (run == i_run_lane[j]);
+        for (int j = 0; j < LANES; j++) begin
+          kept_lane[j] = i_run_lane_ok[j] && (kept == i_run_lane[j]);
+        end
+        if (i_restart_lane[b]) begin
+          align_restart[s]      = align_restart[s] | kept;
+          align_restart_lane[s] = align_restart_lane[s] | kept_lane;
+        end
       end
       if (mismatch[s] != '0) begin
         align_search[s] = pick_run(i_verify_less, trail_match[s]);
@@ -216,5 +226,8 @@ module wgx_chk_align
   // -------------------------------------------------------------------------
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (relock_win & (relock_win - 1'b1)) == '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_valid || (i_restart_lane & (i_restart_lane - 1'b1)) == '0);
 
 endmodule

@@ -400,12 +400,21 @@ module wgx_chk_lock
   logic  [ HIST_W-1:0] ref_nxt;
 
   always_comb begin
-    need_restart = '0;
-    for (int b = 0; b < LANES; b++) begin
-      need_restart = need_restart | (restart_lane[b] ? i_run_after[b+1] : '0);
-    end
+    need_restart      = '0;
+    need_restart_lane = '0;
     for (int j = 0; j < LANES; j++) begin
-      need_restart_lane[j] = run_lane_ok[j] && (need_restart == run_lane[j]);
+      if (restart_lane == '0) begin
+        need_restart_lane[j] = run_lane_ok[j] && (run_lane[j] == '0);
+      end
+    end
+    for (int b = 0; b < LANES; b++) begin
+      if (restart_lane[b]) begin
+        need_restart = need_restart | i_run_after[b+1];
+        for (int j = 0; j < LANES; j++) begin
+          need_restart_lane[j] = need_restart_lane[j] ||
+              (run_lane_ok[j] && (i_run_after[b+1] == run_lane[j]));
+        end
+      end
     end
     if (!i_user && (i_first_reset < COUNT_W'(LANES))) begin
       need_search = pick_run(verify_less, i_run_after[0]);
@@ -428,7 +437,17 @@ module wgx_chk_lock
       mode_nxt = MODE_RELOCK;
       need_nxt.lane = need_restart_lane;
     end else if (lock_now) begin
-      mode_nxt     = MODE_LOCKED;
+      mode_nxt = MODE_LOCKED;
+    end else if (!i_user || (mode_in == MODE_SEARCH)) begin
+      if (mode_in != MODE_LOCKED) begin
+        need_nxt = need_search;
+      end
+    end
+
+    // The window and budget are read only while locked, and every lock
+    // loads them, so they ignore the late restart. A restart leaves them
+    // unused until the next lock.
+    if (lock_now) begin
       win_left_nxt = '0;
       for (int a = 0; a < LANES; a++) begin
         win_left_nxt = win_left_nxt | (lock_lane[a] ? window_after[a] : '0);
@@ -437,8 +456,6 @@ module wgx_chk_lock
     end else if (mode_in == MODE_LOCKED) begin
       win_left_nxt = lk_win_nxt;
       budget_nxt   = lk_budget_nxt;
-    end else if (!i_user || (mode_in == MODE_SEARCH)) begin
-      need_nxt = need_search;
     end
 
     // the reference runs on, or restarts from the received bits at a lock
