@@ -455,6 +455,8 @@ module wgx_checker
   logic        [31:0] position_in;
   logic        [31:8] high_up_in;
   logic        [31:8] high_down_in;
+  logic        [31:8] high_up_more;
+  logic        [31:8] high_down_less;
   logic        [31:0] position_nxt;
   logic        [31:8] high_up_nxt;
   logic        [31:8] high_down_nxt;
@@ -466,11 +468,13 @@ module wgx_checker
   // that is formed before the add of the low byte. The high part moves by
   // at most one, and its neighbours are kept in registers beside it, so the
   // carry of the low byte only selects.
-  assign position_in  = k4_r.chk.hdr.first ? '0 : position_r;
-  assign high_up_in   = k4_r.chk.hdr.first ? 24'd1 : high_up_r;
-  assign high_down_in = k4_r.chk.hdr.first ? '1 : high_down_r;
-  assign step         = 6'(k4_r.count) - 6'(k4_r.shift);
-  assign low_sum      = $signed({2'b00, position_in[7:0]}) + 10'(step);
+  assign position_in    = k4_r.chk.hdr.first ? '0 : position_r;
+  assign high_up_in     = k4_r.chk.hdr.first ? 24'd1 : high_up_r;
+  assign high_down_in   = k4_r.chk.hdr.first ? '1 : high_down_r;
+  assign high_up_more   = k4_r.chk.hdr.first ? 24'd2 : high_up_r + 1'b1;
+  assign high_down_less = k4_r.chk.hdr.first ? 24'hFF_FFFE : high_down_r - 1'b1;
+  assign step           = 6'(k4_r.count) - 6'(k4_r.shift);
+  assign low_sum        = $signed({2'b00, position_in[7:0]}) + 10'(step);
 
   always_comb begin
     position_nxt  = {position_in[31:8], low_sum[7:0]};
@@ -479,10 +483,10 @@ module wgx_checker
     if (low_sum[9]) begin
       position_nxt[31:8] = high_down_in;
       high_up_nxt        = position_in[31:8];
-      high_down_nxt      = high_down_in - 1'b1;
+      high_down_nxt      = high_down_less;
     end else if (low_sum[8]) begin
       position_nxt[31:8] = high_up_in;
-      high_up_nxt        = high_up_in + 1'b1;
+      high_up_nxt        = high_up_more;
       high_down_nxt      = position_in[31:8];
     end
   end
