@@ -22,10 +22,9 @@ no command accepts included.
 The push and the abort leave the register block through a register, so the
 queue and the dispatcher see them one cycle after the write to QUEUE_WORD7 is
 decided, and the AXI4-Lite write ports end at registers of the register
-block. Word 7 of the descriptor is
-held in that register, and words 0 to 6 are read from the staging words,
-which cannot change in that cycle because the B response holds off the next
-write.
+block. Word 7 of the descriptor is held in that register. Words 0 to 6 are
+read from the staging words, which cannot change in that cycle because the
+B response holds off the next write.
 
 Counter Snapshot
 ================
