@@ -20,24 +20,29 @@ module wgx_eq_fir
   localparam int PROD_W = TAP_W + TS_W;
   localparam int SUM_W = PROD_W + $clog2(EQ_TAPS + 1);
   localparam int SHIFT_W = SUM_W - TAP_FRAC;
+  localparam int SPLIT = TS_W / 2;
+  localparam int LOW_PROD_W = TAP_W + SPLIT + 1;
+  localparam int HIGH_PROD_W = TAP_W + TS_W - SPLIT;
 
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1) <<< (TAP_FRAC - 1);
   localparam logic signed [SHIFT_W-1:0] Y_MAX = SHIFT_W'((2 ** (Y_W - 1)) - 1);
   localparam logic signed [SHIFT_W-1:0] Y_MIN = -SHIFT_W'(2 ** (Y_W - 1));
 
-  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [LOW_PROD_W-1:0] low_prod_t;
+  typedef logic signed [HIGH_PROD_W-1:0] high_prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  tsamp_t   [  HIST-1:0]              hist_r;
-  tsamp_t   [WINDOW-1:0]              window;
-  prod_t    [ LANES-1:0][EQ_TAPS-1:0] prod_r;
-  blk_hdr_t                           hdr_p1_r;
-  tsamp_t   [ LANES-1:0]              x_p1_r;
-  tsamp_t   [ LANES-1:0]              offs_p1_r;
-  y_t       [ LANES-1:0]              y_nxt;
-  yblk_t                              y_r;
-  tsamp_t   [ LANES-1:0]              x_p2_r;
-  tsamp_t   [ LANES-1:0]              offs_p2_r;
+  tsamp_t     [  HIST-1:0]              hist_r;
+  tsamp_t     [WINDOW-1:0]              window;
+  low_prod_t  [ LANES-1:0][EQ_TAPS-1:0] low_prod_r;
+  high_prod_t [ LANES-1:0][EQ_TAPS-1:0] high_prod_r;
+  blk_hdr_t                             hdr_p1_r;
+  tsamp_t     [ LANES-1:0]              x_p1_r;
+  tsamp_t     [ LANES-1:0]              offs_p1_r;
+  y_t         [ LANES-1:0]              y_nxt;
+  yblk_t                                y_r;
+  tsamp_t     [ LANES-1:0]              x_p2_r;
+  tsamp_t     [ LANES-1:0]              offs_p2_r;
 
   // -------------------------------------------------------------------------
   // Sample window
@@ -63,10 +68,19 @@ module wgx_eq_fir
   // -------------------------------------------------------------------------
   // Products
   // -------------------------------------------------------------------------
+  // Each product is registered as two half products, on the low and the high
+  // bits of the sample, and the sum stage adds both. The samples arrive from
+  // the repacker's register with a wide fan-out, and a whole product in this
+  // cycle left no margin in the full instance.
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
       for (int i = 0; i < EQ_TAPS; i++) begin
-        prod_r[k][i] <= PROD_W'(i_taps[i]) * PROD_W'(window[HIST+k-i]);
+        low_prod_r[k][i] <= LOW_PROD_W'(i_taps[i]) * LOW_PROD_W'($signed(
+            {1'b0, window[HIST+k-i][SPLIT-1:0]}
+        ));
+        high_prod_r[k][i] <= HIGH_PROD_W'(i_taps[i]) * HIGH_PROD_W'($signed(
+            window[HIST+k-i][TS_W-1:SPLIT]
+        ));
       end
     end
     x_p1_r    <= i_blk.main;
@@ -91,7 +105,7 @@ module wgx_eq_fir
 
       sum = ROUND;
       for (int i = 0; i < EQ_TAPS; i++) begin
-        sum = sum + SUM_W'(prod_r[k][i]);
+        sum = sum + SUM_W'(low_prod_r[k][i]) + (SUM_W'(high_prod_r[k][i]) <<< SPLIT);
       end
       scaled = SHIFT_W'(sum >>> TAP_FRAC);
 
