@@ -449,42 +449,47 @@ module wgx_checker
   // -------------------------------------------------------------------------
   // position_r is the pattern position of the next data bit. A resolved slip
   // moves it by -s from the block after the relock.
-  logic        [ 7:0] low_r;
-  logic        [31:8] high_r;
+  logic        [31:0] position_r;
   logic        [31:8] high_up_r;
   logic        [31:8] high_down_r;
-  logic               carry_up_r;
-  logic               carry_down_r;
-  logic        [31:8] high_now;
+  logic        [31:0] position_in;
+  logic        [31:8] high_up_in;
+  logic        [31:8] high_down_in;
+  logic        [31:8] high_up_more;
+  logic        [31:8] high_down_less;
+  logic        [31:0] position_nxt;
   logic        [31:8] high_up_nxt;
   logic        [31:8] high_down_nxt;
-  logic        [31:0] position_in;
   logic signed [ 9:0] low_sum;
   cblk_t              chk_nxt;
   logic signed [ 5:0] step;
 
   // The position moves by the data bits less a resolved slip, a small step
-  // that is formed before the add of the low byte. The carry or borrow of
-  // the low byte is registered and moves the high part one block later, to
-  // its neighbour kept in a register, so the add drives two bits only.
+  // that is formed before the add of the low byte. The high part moves by
+  // at most one, and its neighbours are kept in registers beside it, so the
+  // carry of the low byte only selects.
+  assign position_in    = k4_r.chk.hdr.first ? '0 : position_r;
+  assign high_up_in     = k4_r.chk.hdr.first ? 24'd1 : high_up_r;
+  assign high_down_in   = k4_r.chk.hdr.first ? '1 : high_down_r;
+  assign high_up_more   = k4_r.chk.hdr.first ? 24'd2 : high_up_r + 1'b1;
+  assign high_down_less = k4_r.chk.hdr.first ? 24'hFF_FFFE : high_down_r - 1'b1;
+  assign step           = 6'(k4_r.count) - 6'(k4_r.shift);
+  assign low_sum        = $signed({2'b00, position_in[7:0]}) + 10'(step);
+
   always_comb begin
-    high_now      = high_r;
-    high_up_nxt   = high_up_r;
-    high_down_nxt = high_down_r;
-    if (carry_up_r) begin
-      high_now      = high_up_r;
-      high_up_nxt   = high_up_r + 1'b1;
-      high_down_nxt = high_r;
-    end else if (carry_down_r) begin
-      high_now      = high_down_r;
-      high_up_nxt   = high_r;
-      high_down_nxt = high_down_r - 1'b1;
+    position_nxt  = {position_in[31:8], low_sum[7:0]};
+    high_up_nxt   = high_up_in;
+    high_down_nxt = high_down_in;
+    if (low_sum[9]) begin
+      position_nxt[31:8] = high_down_in;
+      high_up_nxt        = position_in[31:8];
+      high_down_nxt      = high_down_less;
+    end else if (low_sum[8]) begin
+      position_nxt[31:8] = high_up_in;
+      high_up_nxt        = high_up_more;
+      high_down_nxt      = position_in[31:8];
     end
   end
-
-  assign position_in = k4_r.chk.hdr.first ? '0 : {high_now, low_r};
-  assign step        = 6'(k4_r.count) - 6'(k4_r.shift);
-  assign low_sum     = $signed({2'b00, position_in[7:0]}) + 10'(step);
 
   always_comb begin
     chk_nxt          = k4_r.chk;
@@ -493,28 +498,16 @@ module wgx_checker
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      low_r        <= '0;
-      high_r       <= '0;
-      high_up_r    <= 24'd1;
-      high_down_r  <= '1;
-      carry_up_r   <= 1'b0;
-      carry_down_r <= 1'b0;
-      o_chk        <= '0;
+      position_r  <= '0;
+      high_up_r   <= 24'd1;
+      high_down_r <= '1;
+      o_chk       <= '0;
     end else begin
       o_chk <= chk_nxt;
       if (k4_r.chk.hdr.valid) begin
-        low_r        <= low_sum[7:0];
-        carry_up_r   <= !low_sum[9] && low_sum[8];
-        carry_down_r <= low_sum[9];
-        if (k4_r.chk.hdr.first) begin
-          high_r      <= '0;
-          high_up_r   <= 24'd1;
-          high_down_r <= '1;
-        end else begin
-          high_r      <= high_now;
-          high_up_r   <= high_up_nxt;
-          high_down_r <= high_down_nxt;
-        end
+        position_r  <= position_nxt;
+        high_up_r   <= high_up_nxt;
+        high_down_r <= high_down_nxt;
       end
     end
   end
@@ -528,7 +521,7 @@ module wgx_checker
     || (((i_sync.data >> k1_nxt.offset) & ~((LANES'(1) << k1_nxt.count) - 1)) == '0));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    high_up_r == high_r + 1'b1 && high_down_r == high_r - 1'b1 && !(carry_up_r && carry_down_r));
+    high_up_r == position_r[31:8] + 1'b1 && high_down_r == position_r[31:8] - 1'b1);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_chk.error & ~o_chk.checked) == '0);
 
