@@ -8,6 +8,11 @@ export VERILATOR := verilator
 SIMULATORS       := poppy verilator
 RUN_TEST         := tools/run_test.sh
 
+# Coverage of the Verilator runs: COVERAGE=0 builds without it
+export COVERAGE  ?= 1
+VERILATOR_COVERAGE := verilator_coverage
+COVERAGE_REPORT  := tools/coverage_report.py --merge $(VERILATOR_COVERAGE)
+
 # Lint
 # slang calls a width cast useless where it changes nothing for the
 # parameters at hand, although other parameters need it, so that check is off.
@@ -33,4 +38,4 @@ SBY              := sby
 MUTANTS          := scripts/mutants.sh
 
 # Commands that lint, test and elab need
-REQUIRED_TOOLS   := $(POPPY) $(VERILATOR) $(SLANG) verible-verilog-format gatesyn python3 timeout shuf
+REQUIRED_TOOLS   := $(POPPY) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) verible-verilog-format gatesyn python3 timeout shuf

@@ -17,6 +17,13 @@ VERILATOR_FLAGS=(--binary --timing --assert -Wno-fatal -O2 --x-assign unique --x
   --top-module tb)
 VERILATOR_RUN_FLAGS=(+verilator+rand+reset+2)
 
+# Line, branch and covergroup data of every Verilator run, the testbench and
+# macro models left out by tools/coverage.vlt
+COVERAGE=${COVERAGE:-1}
+if [[ $COVERAGE == 1 ]]; then
+  VERILATOR_FLAGS+=(--coverage-line --coverage-user tools/coverage.vlt)
+fi
+
 # Poppy prints ERROR and FATAL, Verilator %Error and %Fatal.
 FAIL_PATTERN='TEST FAILED|Error|ERROR|FATAL|Fatal|[Aa]ssertion failed'
 
@@ -132,7 +139,7 @@ do_run() {
   case $sim in
     verilator)
       timeout "$TEST_TIMEOUT" "$obj_dir/Vtb" "${VERILATOR_RUN_FLAGS[@]}" "+verilator+seed+$seed" \
-        "${plusargs[@]}" > "$log" 2>&1 || rc=$?
+        "+verilator+coverage+file+$run_dir/coverage.dat" "${plusargs[@]}" > "$log" 2>&1 || rc=$?
       ;;
     poppy)
       timeout "$TEST_TIMEOUT" "$POPPY" sim -f "$file_list" --top tb --seed "$seed" \
