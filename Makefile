@@ -48,7 +48,7 @@ ONE_TOP_RUNS  := $(call runs_in,$(if $(SEED),tb.$(T)/$(SEED),$(filter tb.$(T)/%,
 endif
 
 .PHONY: synth all lint lint-verilator lint-slang lint-format format test test-unit test-top elab formal \
-        model mutants mutant-draw tools-check clean FORCE
+        coverage coverage-report model mutants mutant-draw tools-check clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -116,6 +116,21 @@ $(BUILD)/obj/%/status: FORCE
 
 $(BUILD)/test/gen/%/done: FORCE
 	@$(RUN_TEST) gen $*
+
+# ---------------------------------------------------------------------------
+# Coverage
+# ---------------------------------------------------------------------------
+# The Verilator runs of the test lists write the data, so coverage shares
+# them with test. coverage-report merges what an earlier run left.
+COVERAGE_RUNS     := $(addprefix verilator/,$(UNIT_RUNS) $(TOP_RUNS))
+COVERAGE_TARGETS  := --line-total 95 --branch-total 90 --unit-min 85
+
+coverage: $(call status_of,$(COVERAGE_RUNS))
+	@$(if $(filter 1,$(COVERAGE)),,echo "coverage: FAIL, the runs were built with COVERAGE=$(COVERAGE)"; exit 1)
+	@$(COVERAGE_REPORT) --build $(BUILD) $(COVERAGE_TARGETS) $(COVERAGE_RUNS)
+
+coverage-report:
+	@$(COVERAGE_REPORT) --build $(BUILD) $(COVERAGE_TARGETS) $(COVERAGE_RUNS)
 
 # ---------------------------------------------------------------------------
 # Synthesis lint
