@@ -645,6 +645,10 @@ module tb;
       $finish;
     end else begin
       $display("TEST FAILED %s", test_name);
+`ifdef VERILATOR
+      // Coverage is written at $finish only, so it is written here before $fatal.
+      $c("if (VM_COVERAGE) Verilated::threadContextp()->coveragep()->write();");
+`endif
       $fatal(1, "test failed");
     end
   endtask
