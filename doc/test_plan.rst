@@ -188,3 +188,63 @@ repack       Samples are conserved and kept in order through flushes
 detector     Each block goes to exactly one engine and returns in order
 checker      Lock within the bound on clean PRBS7 input, never on all zeros
 ============ ========================================================================
+
+Coverage
+========
+
+Code Coverage
+-------------
+
+The Verilator runs of both test lists collect line and branch coverage of
+the RTL under rtl/. The testbenches and the macro models are not measured.
+``make coverage`` merges the runs and reports lines and branches for each
+unit (each folder of rtl/) and in total. It fails when a run has left no
+coverage data or when a figure misses its target. The targets are given
+below.
+
+============ ============ ==============
+Scope        Lines        Branches
+============ ============ ==============
+Total        95 %         90 %
+Each unit    85 %         85 %
+============ ============ ==============
+
+A line that no test can reach is excluded in the RTL between
+``// verilator coverage_off`` and ``// verilator coverage_on``, with the
+reason on the first marker line. The report counts the excluded regions and
+lines. Tests are added for a hole before any exclusion is considered.
+
+Functional Coverage
+-------------------
+
+The covergroups of the top-level testbench sample the interconnect of
+wgx_dsa through a bind. The records are decoded from the AXI4 write port.
+The state of an engine at an abort is taken from the dispatcher's arm,
+abort and busy signals, the gate and index inputs and the engine's DMA
+requests. The covergroups are listed below.
+
+================= ===========================================================
+Covergroup        Bins
+================= ===========================================================
+command_end_cg    Every command against every ending it can have: DONE,
+                  ABORTED while armed, in a gate, between gates and while
+                  writing its output, FLUSHED, DESC_ERROR, SYNC_FAIL,
+                  LOCK_FAIL, NO_PROGRESS, TRUNCATED, OVERRUN and BUS_ERROR
+desc_error_cg     Every descriptor error cause, 1 to 8
+primary_cg        Every pattern against every target of a measure or average
+                  that owned at least one gate
+average_cg        Phases 1, 2 and 4 of an average that completed
+scope_cg          Every probe against every trigger of a scope that completed
+histo_cg          Every source of a histogram that completed
+stream_cg         Both sources of a stream that owned at least one gate
+gate_end_cg       Gate ends at each repacker fill, 0 to 7 samples
+detector_end_cg   Gate ends at each block of the 64-bit detector window and
+                  on each of the 16 detector engines
+full_cg           Queue full, a push refused by a full queue, record ring
+                  full and a record waiting for ring space
+================= ===========================================================
+
+Verilator returns zero from get_coverage(), so the report of
+``make coverage`` lists every bin with its count from the merged coverage
+data, and a bin that no run has hit is listed as a hole by name. Holes do
+not fail the target.

@@ -127,7 +127,6 @@ module tb_cover
       bins measure_desc_error = {`TB_END(1, 3, 0)};
       bins measure_sync_fail = {`TB_END(1, 4, 0)};
       bins measure_lock_fail = {`TB_END(1, 5, 0)};
-      bins measure_bus_error = {`TB_END(1, 8, 0)};
       bins average_done = {`TB_END(2, 0, 0)};
       bins average_aborted_armed = {`TB_END(2, 1, 0)};
       bins average_aborted_gate = {`TB_END(2, 1, 1)};
@@ -329,26 +328,29 @@ module tb_cover
         if (i_wlast) void'(burst_address.pop_front());
       end
 
-      // Commands as they are armed
-      if (i_eng_cmd[ENG_PRIMARY].arm) begin
+      // Setups of commands that ran, taken as each ends
+      if (i_eng_rsp[ENG_PRIMARY].done && started[ENG_PRIMARY]) begin
         pattern = i_eng_cmd[ENG_PRIMARY].desc[1][2:0];
         target  = i_eng_cmd[ENG_PRIMARY].desc[1][5:4];
         primary_cover.sample();
-        if (i_eng_cmd[ENG_PRIMARY].desc[0][7:0] == OP_AVERAGE) begin
+        if (i_eng_cmd[ENG_PRIMARY].desc[0][7:0] == OP_AVERAGE &&
+            i_eng_rsp[ENG_PRIMARY].status inside {ST_DONE, ST_BUS_ERROR}) begin
           phases = i_eng_cmd[ENG_PRIMARY].desc[2][18:16];
           average_cover.sample();
         end
       end
-      if (i_eng_cmd[ENG_CAPTURE].arm) begin
+      if (i_eng_rsp[ENG_CAPTURE].done &&
+          i_eng_rsp[ENG_CAPTURE].status inside {ST_DONE, ST_BUS_ERROR}) begin
         probe   = i_eng_cmd[ENG_CAPTURE].desc[1][2:0];
         trigger = i_eng_cmd[ENG_CAPTURE].desc[1][6:4];
         scope_cover.sample();
       end
-      if (i_eng_cmd[ENG_HISTO].arm) begin
+      if (i_eng_rsp[ENG_HISTO].done &&
+          i_eng_rsp[ENG_HISTO].status inside {ST_DONE, ST_BUS_ERROR}) begin
         histo_source = i_eng_cmd[ENG_HISTO].desc[1][2:0];
         histo_cover.sample();
       end
-      if (i_eng_cmd[ENG_STREAM].arm) begin
+      if (i_eng_rsp[ENG_STREAM].done && started[ENG_STREAM]) begin
         stream_source = i_eng_cmd[ENG_STREAM].desc[1][0];
         stream_cover.sample();
       end
