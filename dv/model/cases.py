@@ -1025,3 +1025,4 @@ def abort_ring_full(build_dir):
 import cases_path  # noqa: E402,F401
 import cases_data  # noqa: E402,F401
 import cases_average  # noqa: E402,F401
+import cases_cover  # noqa: E402,F401

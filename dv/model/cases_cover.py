@@ -1,0 +1,186 @@
+# ---------------------------------------------------------------------------
+# cases_cover.py  Top-level tests for coverage holes
+# ---------------------------------------------------------------------------
+
+import channel
+import data
+import script as scr
+from bench import RECORD_TIMEOUT
+from cases import expect_abort, finish, test
+from cases_data import CAPTURE_BASE, commit_gate, data_bench, expect_commit
+
+AVERAGE_CLIENT = 3
+AVERAGE_BASE = 0x33_0000_0000
+AVERAGE_WINDOW = 0x0001_0000
+BUS_ERROR_FLAG = 0x2
+SCOPE_PRE = 8
+SCOPE_POST = 8
+SCOPE_BATCH = 12
+
+# Level of the level trigger on each probe. A bits-probe sample is 64 for a
+# valid lane whose detected bit is 0 and 65 for a 1, so 65 rising is
+# crossed in the preamble of every gate.
+SCOPE_LEVEL = {"adc": 1, "frontend": 1, "interpolated": 1, "equalized": 1, "error": 1,
+               "bits": 65, "timing": 1, "offset": 1}
+
+
+def expect_ended(bench, opcode, status, cookie, flags=0, flags_mask=0xF07):
+    number = bench.script.next_record()
+    bench.script.expect_head(number, opcode, status, cookie, flags, flags_mask)
+    return number
+
+
+def average_window(bench):
+    data.window_writes(bench.script, AVERAGE_CLIENT, AVERAGE_BASE, AVERAGE_WINDOW)
+
+
+# ---------------------------------------------------------------------------
+# Scope
+# ---------------------------------------------------------------------------
+@test
+def cover_scope_matrix(build_dir):
+    """Every probe with every trigger, each scope ending DONE with post samples from T0."""
+    bench = data_bench(3.0)
+    s = bench.script
+    first, commit_model = commit_gate(bench, slots=64)
+    plan = [(probe, trigger) for probe in data.PROBE for trigger in data.TRIGGER]
+    edits = [("flip", 1500, 1), ("flip", 3000, 1)]
+    infos = [bench.gate("prbs15", samples=4300, gap_cycles=300, edits=edits)
+             for _ in range(2 * len(plan) + 4)]
+    s.timeout(infos[-1].fall_cycle + 200000)
+    s.play()
+    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
+    expect_commit(bench, commit_model)
+    pushed = 0
+    for start in range(0, len(plan), SCOPE_BATCH):
+        batch = plan[start:start + SCOPE_BATCH]
+        for k, (probe, trigger) in enumerate(batch):
+            s.push(data.scope_descriptor(probe, trigger, SCOPE_PRE, SCOPE_POST,
+                                         level=SCOPE_LEVEL[probe], position=2000,
+                                         cookie=0x900 + start + k))
+        pushed += len(batch)
+        s.ring(1 + pushed, infos[-1].fall_cycle)
+        for k, _ in enumerate(batch):
+            number = bench.script.next_record()
+            data.expect_data_record(s, number, "scope", "DONE", 0x900 + start + k,
+                                    address=CAPTURE_BASE,
+                                    results=[(0, SCOPE_PRE), SCOPE_POST, None, (0, 7), 0])
+    bench.notes["scopes"] = len(plan)
+    return finish(bench, build_dir)
+
+
+# ---------------------------------------------------------------------------
+# Aborts
+# ---------------------------------------------------------------------------
+@test
+def cover_abort_armed(build_dir):
+    """An average, a scope waiting for an index pulse, a stream and a histo aborted while armed."""
+    bench = data_bench(3.0)
+    s = bench.script
+    first, commit_model = commit_gate(bench)
+    average_window(bench)
+    bench.gate("prbs15", samples=4300, gap_cycles=300)
+    s.timeout(first.fall_cycle + 200000)
+    s.play()
+    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
+    expect_commit(bench, commit_model)
+    s.wait_line(first.fall_cycle + 100)
+    s.push(scr.descriptor("average", [0 | (1 << 4), 1 | (1 << 16), 0, 0, 0], cookie=0xA00))
+    s.push(data.scope_descriptor("adc", "rise", 64, 64, cookie=0xA01, wait_index=True))
+    s.push(data.stream_descriptor(1, cookie=0xA02))
+    s.push(data.histo_descriptor("adc", 1, cookie=0xA03))
+    s.idle(100)
+    s.rd("STATUS", 0xF, 0xF)
+    bench.push_abort(0xA04)
+    s.ring(6, RECORD_TIMEOUT)
+    for opcode, cookie in (("average", 0xA00), ("scope", 0xA01), ("stream", 0xA02),
+                           ("histo", 0xA03)):
+        expect_ended(bench, opcode, "ABORTED", cookie)
+    expect_abort(bench, 0xA04)
+    s.rd("STATUS", 0, 0xF)
+    s.wait_play()
+    return finish(bench, build_dir)
+
+
+@test
+def cover_histo_aborts(build_dir):
+    """A histo aborted between its gates and one aborted in its readout on a slow port."""
+    bench = data_bench(3.0)
+    s = bench.script
+    first, commit_model = commit_gate(bench)
+    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(4)]
+    s.timeout(infos[-1].fall_cycle + 200000)
+    s.play()
+    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
+    expect_commit(bench, commit_model)
+
+    s.comment("abort between the gates of a histo")
+    s.wait_line(first.fall_cycle + 100)
+    s.push(data.histo_descriptor("adc", 3, cookie=0xA10))
+    s.wait_line(infos[0].fall_cycle + 400)
+    s.rd("STATUS", 0x8, 0x8)
+    bench.push_abort(0xA11)
+    s.ring(3, RECORD_TIMEOUT)
+    expect_ended(bench, "histo", "ABORTED", 0xA10)
+    expect_abort(bench, 0xA11)
+
+    s.comment("abort in the readout, the port taking a beat on 2 % of cycles")
+    s.push(data.histo_descriptor("adc", 1, cookie=0xA12))
+    s.wait_line(infos[1].fall_cycle - 50)
+    s.axi_ready(2)
+    s.wait_line(infos[1].fall_cycle + 600)
+    s.rd("STATUS", 0x8, 0x8)
+    bench.push_abort(0xA13)
+    s.axi_ready(100)
+    s.ring(5, RECORD_TIMEOUT)
+    expect_ended(bench, "histo", "ABORTED", 0xA12)
+    expect_abort(bench, 0xA13)
+    s.wait_play()
+    return finish(bench, build_dir)
+
+
+# ---------------------------------------------------------------------------
+# Bus errors on data bursts
+# ---------------------------------------------------------------------------
+@test
+def cover_bus_errors(build_dir):
+    """An error response on the first data burst of a scope, a histo and a stream."""
+    bench = data_bench(3.0)
+    s = bench.script
+    first, commit_model = commit_gate(bench)
+    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(4)]
+    stimulus, _ = channel.build_stimulus(bench.track)
+    bench.stimulus_override = stimulus
+    s.timeout(infos[-1].fall_cycle + 200000)
+    s.play()
+    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
+    expect_commit(bench, commit_model)
+    s.wr("IRQ_STATUS", 0x3F)
+
+    s.comment("scope on the ADC probe, gate rise trigger")
+    s.wait_line(first.fall_cycle + 100)
+    s.push(data.scope_descriptor("adc", "rise", 64, 64, cookie=0xA20))
+    s.axi_error(0)
+    s.ring(2, infos[0].fall_cycle + RECORD_TIMEOUT)
+    expect_ended(bench, "scope", "BUS_ERROR", 0xA20, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
+    s.rd("IRQ_STATUS", 0x8, 0x8)
+    s.wr("IRQ_STATUS", 0x3F)
+
+    s.comment("histo of the ADC over one gate")
+    s.wait_line(infos[0].fall_cycle + 100)
+    s.push(data.histo_descriptor("adc", 1, cookie=0xA21))
+    s.axi_error(0)
+    s.ring(3, infos[1].fall_cycle + RECORD_TIMEOUT)
+    expect_ended(bench, "histo", "BUS_ERROR", 0xA21, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
+    s.rd("IRQ_STATUS", 0x8, 0x8)
+    s.wr("IRQ_STATUS", 0x3F)
+
+    s.comment("stream of one gate")
+    s.wait_line(infos[1].fall_cycle + 100)
+    s.push(data.stream_descriptor(1, cookie=0xA22))
+    s.axi_error(0)
+    s.ring(4, infos[2].fall_cycle + RECORD_TIMEOUT)
+    expect_ended(bench, "stream", "BUS_ERROR", 0xA22, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
+    s.rd("IRQ_STATUS", 0x8, 0x8)
+    s.wait_play()
+    return finish(bench, build_dir)
