@@ -3,10 +3,11 @@
 # ---------------------------------------------------------------------------
 
 import channel
+import checker
 import data
 import script as scr
-from bench import RECORD_TIMEOUT
-from cases import expect_abort, finish, test
+from bench import CUSTOM_TARGET, DRAIN_CYCLES, RECORD_TIMEOUT, Bench
+from cases import expect_abort, finish, test, user_pattern
 from cases_data import CAPTURE_BASE, commit_gate, data_bench, expect_commit
 
 AVERAGE_CLIENT = 3
@@ -182,5 +183,38 @@ def cover_bus_errors(build_dir):
     s.ring(4, infos[2].fall_cycle + RECORD_TIMEOUT)
     expect_ended(bench, "stream", "BUS_ERROR", 0xA22, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
     s.rd("IRQ_STATUS", 0x8, 0x8)
+    s.wait_play()
+    return finish(bench, build_dir)
+
+
+# ---------------------------------------------------------------------------
+# Measures
+# ---------------------------------------------------------------------------
+@test
+def cover_pattern_targets(build_dir):
+    """A measure with every pattern and every target, each DONE within its own gate."""
+    user = user_pattern(777, seed=13)
+    setup = checker.Setup(custom_target=CUSTOM_TARGET, user_len=len(user))
+    bench = Bench(rate=2.4, pw50=2.2, user=user, setup=setup)
+    s = bench.script
+    plan = [(pattern, target) for pattern in checker.PATTERN_CODE
+            for target in ("pr4", "epr4", "custom")]
+    infos = [bench.gate(pattern, samples=4300, gap_cycles=1200, target=target)
+             for pattern, target in plan]
+    s.timeout(infos[-1].fall_cycle + 100000)
+    bench.start(target=plan[0][1])
+    s.play()
+    for k, ((pattern, target), info) in enumerate(zip(plan, infos)):
+        bits = bench.checked_per_gate(pattern, target, [info])[0] // 2
+        model = bench.measure_model(pattern, target, bits, [info])
+        if k > 0:
+            s.wait_line(infos[k - 1].fall_cycle + DRAIN_CYCLES // 2)
+            s.setup(bench.channel_registers(target))
+            s.wr("CONTROL", 1)
+        bench.push_measure(pattern, target, bits, cookie=0xB00 + k, adapt=k % 2 == 0,
+                           commit=True)
+        s.ring(k + 1, info.fall_cycle + RECORD_TIMEOUT)
+        bench.expect_measure(model, 0xB00 + k, "DONE")
+        bench.notes[f"measure_{k}"] = f"{pattern} {target} bits {bits}"
     s.wait_play()
     return finish(bench, build_dir)
