@@ -18,10 +18,11 @@ VERILATOR_FLAGS=(--binary --timing --assert -Wno-fatal -O2 --x-assign unique --x
 VERILATOR_RUN_FLAGS=(+verilator+rand+reset+2)
 
 # Line, branch and covergroup data of every Verilator run, the testbench and
-# macro models left out by tools/coverage.vlt
+# macro models left out by tools/coverage.vlt. TB_COVERAGE lets a testbench
+# write its data before it stops with $fatal.
 COVERAGE=${COVERAGE:-1}
 if [[ $COVERAGE == 1 ]]; then
-  VERILATOR_FLAGS+=(--coverage-line --coverage-user tools/coverage.vlt)
+  VERILATOR_FLAGS+=(--coverage-line --coverage-user +define+TB_COVERAGE tools/coverage.vlt)
 fi
 
 # Poppy prints ERROR and FATAL, Verilator %Error and %Fatal.
