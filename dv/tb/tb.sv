@@ -645,9 +645,9 @@ module tb;
       $finish;
     end else begin
       $display("TEST FAILED %s", test_name);
-`ifdef VERILATOR
+`ifdef TB_COVERAGE
       // Coverage is written at $finish only, so it is written here before $fatal.
-      $c("if (VM_COVERAGE) Verilated::threadContextp()->coveragep()->write();");
+      $c("Verilated::threadContextp()->coveragep()->write();");
 `endif
       $fatal(1, "test failed");
     end
