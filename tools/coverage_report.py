@@ -165,7 +165,7 @@ def main():
     for fields, count in read_points(merged):
         kind = fields.get("t", "")
         if kind == "covergroup":
-            groups[(fields.get("page", "").split("/")[-1], fields.get("h", ""))] += count
+            groups[fields.get("h", "")] += count
             continue
         path = os.path.normpath(fields.get("f", ""))
         if kind not in ("line", "branch") or not path.startswith(args.rtl + "/"):
@@ -257,10 +257,10 @@ def main():
     holes = []
     if groups:
         say("Covergroup bins")
-        for (group, name), count in sorted(groups.items()):
-            say(f"  {group}.{name:<58} {count:>10}")
+        for name, count in sorted(groups.items()):
+            say(f"  {name:<64} {count:>10}")
             if count == 0:
-                holes.append(f"{group}.{name}")
+                holes.append(name)
         say()
         say(f"Covergroup holes: {len(holes)} of {len(groups)} bins")
         for name in holes:
