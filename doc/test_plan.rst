@@ -210,9 +210,11 @@ Each unit    85 %         85 %
 ============ ============ ==============
 
 A line that no test can reach is excluded in the RTL between
-``// verilator coverage_off`` and ``// verilator coverage_on``, with the
-reason on the first marker line. The report counts the excluded regions and
-lines. Tests are added for a hole before any exclusion is considered.
+``// verilator coverage_off`` and ``// verilator coverage_on``. The reason
+is given in a comment on the line before the first marker, because the
+simulator refuses other text in the marker. The report counts the excluded
+regions and lines. Tests are added for a hole before any exclusion is
+considered.
 
 Functional Coverage
 -------------------
