@@ -24,7 +24,17 @@ module tb_cover
     input logic [AXI_DATA_W-1:0] i_wdata,
     input logic                  i_wlast,
 
+    // AXI4-Lite writes
+    input logic                   i_axil_awvalid,
+    input logic                   i_axil_awready,
+    input logic [AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input logic                   i_axil_bvalid,
+    input logic                   i_axil_bready,
+    input logic [            1:0] i_axil_bresp,
+
     // Dispatch and DMA interconnect of wgx_dsa
+    input logic                          i_abort,
+    input gate_ctx_t                     i_ctx,
     input dma_window_t [DMA_CLIENTS-1:0] i_windows,
     input eng_cmd_t    [CMD_ENGINES-1:0] i_eng_cmd,
     input eng_rsp_t    [CMD_ENGINES-1:0] i_eng_rsp,
@@ -32,7 +42,6 @@ module tb_cover
     input logic                          i_queue_full,
     input logic                          i_ring_full,
     input logic        [           31:0] i_status,
-    input logic        [ IRQ_CAUSES-1:0] i_irq_set,
     input rblk_t                         i_rblk,
     input yblk_t                         i_yblk
 );
@@ -47,22 +56,27 @@ module tb_cover
 
   localparam int CLIENT_OF[CMD_ENGINES] = '{DMA_AVERAGE, DMA_CAPTURE, DMA_STREAM, DMA_HISTO};
 
+  logic [CMD_ENGINES-1:0] busy_before;
   logic [CMD_ENGINES-1:0] started;
   logic [CMD_ENGINES-1:0] index_seen;
   logic [CMD_ENGINES-1:0] writing;
   logic [            1:0] abort_state [CMD_ENGINES];
   logic                   gate_before;
 
+  // A stream writes while its gates run, so it has no output state.
   function automatic logic [1:0] engine_state(int engine);
-    if (writing[engine]) return STATE_OUTPUT;
+    if (writing[engine] && engine != ENG_STREAM) return STATE_OUTPUT;
     if (!started[engine]) return STATE_ARMED;
     return i_read_gate ? STATE_GATE : STATE_BETWEEN;
   endfunction
 
   // A measure, average, stream or histo starts at a gate rise after its arm,
   // and a scope at its arm, both after an index pulse when wait_index is set.
+  // A measure is armed without an arm pulse, so the STATUS busy bits mark
+  // the arm of every engine.
   always @(posedge i_clk) begin
     gate_before <= i_read_gate;
+    busy_before <= i_status[CMD_ENGINES-1:0];
     for (int engine = 0; engine < CMD_ENGINES; engine++) begin
       logic wait_index;
       logic index_now;
@@ -72,7 +86,7 @@ module tb_cover
         started[engine]    <= 1'b0;
         index_seen[engine] <= 1'b0;
         writing[engine]    <= 1'b0;
-      end else if (i_eng_cmd[engine].arm) begin
+      end else if (i_eng_cmd[engine].arm || (i_status[engine] && !busy_before[engine])) begin
         started[engine]    <= engine == ENG_CAPTURE && !wait_index;
         index_seen[engine] <= 1'b0;
         writing[engine]    <= 1'b0;
@@ -84,9 +98,7 @@ module tb_cover
         end
         if (i_dma_req[CLIENT_OF[engine]].valid) writing[engine] <= 1'b1;
       end
-      if (i_eng_cmd[engine].abort && i_eng_rsp[engine].busy) begin
-        abort_state[engine] <= engine_state(engine);
-      end
+      if (i_abort && i_status[engine]) abort_state[engine] <= engine_state(engine);
     end
   end
 
@@ -94,6 +106,7 @@ module tb_cover
   // Records from the AXI4 port
   // -------------------------------------------------------------------------
   logic [AXI_ADDR_W-1:0] burst_address[$];
+  logic [AXIL_ADDR_W-1:0] host_address;
   logic                  first_beat;
   logic [          31:0] record_head;
   logic [          31:0] record_flags;
@@ -328,16 +341,18 @@ module tb_cover
         if (i_wlast) void'(burst_address.pop_front());
       end
 
-      // Setups of commands that ran, taken as each ends
-      if (i_eng_rsp[ENG_PRIMARY].done && started[ENG_PRIMARY]) begin
-        pattern = i_eng_cmd[ENG_PRIMARY].desc[1][2:0];
-        target  = i_eng_cmd[ENG_PRIMARY].desc[1][5:4];
+      // Setups of gates that a measure or average owns
+      if (i_rblk.hdr.valid && i_rblk.hdr.first && (i_ctx.measure || i_ctx.average)) begin
+        pattern = i_ctx.pattern;
+        target  = i_ctx.target_sel;
         primary_cover.sample();
-        if (i_eng_cmd[ENG_PRIMARY].desc[0][7:0] == OP_AVERAGE &&
-            i_eng_rsp[ENG_PRIMARY].status inside {ST_DONE, ST_BUS_ERROR}) begin
-          phases = i_eng_cmd[ENG_PRIMARY].desc[2][18:16];
-          average_cover.sample();
-        end
+      end
+
+      // Setups of commands that ran, taken as each ends
+      if (i_eng_rsp[ENG_PRIMARY].done && i_eng_cmd[ENG_PRIMARY].desc[0][7:0] == OP_AVERAGE &&
+          i_eng_rsp[ENG_PRIMARY].status inside {ST_DONE, ST_BUS_ERROR}) begin
+        phases = i_eng_cmd[ENG_PRIMARY].desc[2][18:16];
+        average_cover.sample();
       end
       if (i_eng_rsp[ENG_CAPTURE].done &&
           i_eng_rsp[ENG_CAPTURE].status inside {ST_DONE, ST_BUS_ERROR}) begin
@@ -372,10 +387,16 @@ module tb_cover
       end
 
       // Queue and ring
-      full_event = 3'd0;
-      if (i_queue_full) full_event = 3'd1;
-      if (i_irq_set[1]) full_event = 3'd2;
-      if (full_event != 3'd0) full_cover.sample();
+      if (i_axil_awvalid && i_axil_awready) host_address = i_axil_awaddr;
+      if (i_queue_full) begin
+        full_event = 3'd1;
+        full_cover.sample();
+      end
+      if (i_axil_bvalid && i_axil_bready && i_axil_bresp == AXI_RESP_SLVERR &&
+          host_address == REG_QUEUE_WORD7) begin
+        full_event = 3'd2;
+        full_cover.sample();
+      end
       if (i_ring_full) begin
         full_event = i_status[6] ? 3'd4 : 3'd3;
         full_cover.sample();
@@ -400,6 +421,14 @@ bind wgx_dsa tb_cover u_cover (
     .i_wready   (i_axi_wready),
     .i_wdata    (o_axi_wdata),
     .i_wlast    (o_axi_wlast),
+    .i_axil_awvalid(i_axil_awvalid),
+    .i_axil_awready(o_axil_awready),
+    .i_axil_awaddr(i_axil_awaddr),
+    .i_axil_bvalid(o_axil_bvalid),
+    .i_axil_bready(i_axil_bready),
+    .i_axil_bresp(o_axil_bresp),
+    .i_abort    (abort),
+    .i_ctx      (ctx),
     .i_windows  (windows),
     .i_eng_cmd  (eng_cmd),
     .i_eng_rsp  (eng_rsp),
@@ -407,7 +436,6 @@ bind wgx_dsa tb_cover u_cover (
     .i_queue_full(queue_full),
     .i_ring_full(ring_full),
     .i_status   (status_word),
-    .i_irq_set  (irq_set),
     .i_rblk     (rblk),
     .i_yblk     (yblk)
 );
