@@ -8,6 +8,8 @@ import data
 import script as scr
 from bench import CUSTOM_TARGET, DRAIN_CYCLES, RECORD_TIMEOUT, Bench
 from cases import expect_abort, finish, test, user_pattern
+from cases_average import (build_levels, level_samples, levels_for, plan_gates, push_average,
+                           run_model, start_exact)
 from cases_data import CAPTURE_BASE, commit_gate, data_bench, expect_commit
 
 AVERAGE_CLIENT = 3
@@ -75,12 +77,17 @@ def cover_scope_matrix(build_dir):
 # ---------------------------------------------------------------------------
 @test
 def cover_abort_armed(build_dir):
-    """An average, a scope waiting for an index pulse, a stream and a histo aborted while armed."""
+    """Every data command aborted while armed, and one of each queued behind them flushed.
+
+    The gates played after the abort end on the 15th of the 16 detector
+    engines, counted in 64-bit windows from the start of a gate.
+    """
     bench = data_bench(3.0)
     s = bench.script
     first, commit_model = commit_gate(bench)
     average_window(bench)
-    bench.gate("prbs15", samples=4300, gap_cycles=300)
+    for samples in (5000, 5030):
+        bench.gate("prbs15", samples=samples, gap_cycles=300)
     s.timeout(first.fall_cycle + 200000)
     s.play()
     s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
@@ -90,13 +97,19 @@ def cover_abort_armed(build_dir):
     s.push(data.scope_descriptor("adc", "rise", 64, 64, cookie=0xA01, wait_index=True))
     s.push(data.stream_descriptor(1, cookie=0xA02))
     s.push(data.histo_descriptor("adc", 1, cookie=0xA03))
+    s.push(scr.descriptor("average", [0 | (1 << 4), 1 | (1 << 16), 0, 0, 0], cookie=0xA05))
+    s.push(data.stream_descriptor(1, cookie=0xA06))
+    s.push(data.histo_descriptor("adc", 1, cookie=0xA07))
     s.idle(100)
     s.rd("STATUS", 0xF, 0xF)
+    s.rd("QUEUE_STATUS", 3, 0x1F)
     bench.push_abort(0xA04)
-    s.ring(6, RECORD_TIMEOUT)
+    s.ring(9, RECORD_TIMEOUT)
     for opcode, cookie in (("average", 0xA00), ("scope", 0xA01), ("stream", 0xA02),
                            ("histo", 0xA03)):
         expect_ended(bench, opcode, "ABORTED", cookie)
+    for opcode, cookie in (("average", 0xA05), ("stream", 0xA06), ("histo", 0xA07)):
+        expect_ended(bench, opcode, "FLUSHED", cookie)
     expect_abort(bench, 0xA04)
     s.rd("STATUS", 0, 0xF)
     s.wait_play()
@@ -217,4 +230,60 @@ def cover_pattern_targets(build_dir):
         bench.expect_measure(model, 0xB00 + k, "DONE")
         bench.notes[f"measure_{k}"] = f"{pattern} {target} bits {bits}"
     s.wait_play()
+    return finish(bench, build_dir)
+
+
+# ---------------------------------------------------------------------------
+# Averages
+# ---------------------------------------------------------------------------
+AVERAGE_LENGTHS = [150, 137, 171, 149, 160, 143, 155, 168]
+
+
+def one_phase_average(seed):
+    """Level gates of PRBS7 ending with the gate in which a one-phase average ends DONE."""
+    plan = plan_gates(AVERAGE_LENGTHS, levels_for(len(AVERAGE_LENGTHS), seed))
+    bench, infos, _ = build_levels({}, "prbs7", plan)
+    model = run_model(bench, "prbs7", 1, 2, infos, level_samples)
+    if model.status != "DONE":
+        raise RuntimeError(f"model ends {model.status}, DONE intended")
+    bench, infos, _ = build_levels({}, "prbs7", plan, len(model.gates))
+    return bench, infos
+
+
+@test
+def cover_average_bus_error(build_dir):
+    """A one-phase average whose first output burst has an error response ends BUS_ERROR."""
+    bench, infos = one_phase_average(7)
+    s = bench.script
+    s.timeout(infos[-1].fall_cycle + 200000)
+    start_exact(bench)
+    s.wr("IRQ_STATUS", 0x3F)
+    push_average(bench, "prbs7", 2, 1, cookie=0xC10)
+    s.axi_error(0)
+    s.play()
+    s.ring(1, infos[-1].fall_cycle + RECORD_TIMEOUT)
+    expect_ended(bench, "average", "BUS_ERROR", 0xC10, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
+    s.rd("IRQ_STATUS", 0x8, 0x8)
+    s.wait_play()
+    return finish(bench, build_dir)
+
+
+@test
+def cover_average_abort_output(build_dir):
+    """An average aborted while its output waits for a port that takes nothing."""
+    bench, infos = one_phase_average(9)
+    s = bench.script
+    s.timeout(infos[-1].fall_cycle + 200000)
+    start_exact(bench)
+    push_average(bench, "prbs7", 2, 1, cookie=0xC20)
+    s.axi_ready(0)
+    s.play()
+    s.wait_play()
+    s.idle(6000)
+    s.rd("STATUS", 1, 1)
+    bench.push_abort(0xC21)
+    s.axi_ready(100)
+    s.ring(2, RECORD_TIMEOUT)
+    expect_ended(bench, "average", "ABORTED", 0xC20)
+    expect_abort(bench, 0xC21)
     return finish(bench, build_dir)
