@@ -220,10 +220,15 @@ Functional Coverage
 -------------------
 
 The covergroups of the top-level testbench sample the interconnect of
-wgx_dsa through a bind. The records are decoded from the AXI4 write port.
-The state of an engine at an abort is taken from the dispatcher's arm,
-abort and busy signals, the gate and index inputs and the engine's DMA
-requests. The covergroups are listed below.
+wgx_dsa through a bind. The records are decoded from the AXI4 write port,
+and refused pushes from the AXI4-Lite port. An engine is armed when its
+STATUS busy bit rises, and it starts at the next gate rise (a scope at once),
+after an index pulse where wait_index is set. At an abort an engine is
+armed, in a gate, between gates, or writing its output once it has sent
+data to the DMA since its arm. A stream writes while its gates run, so it
+has no output state, and an average that correlates counts as between gates
+or in a gate. A measure writes no data, so it never ends with BUS_ERROR. The
+covergroups are listed below.
 
 ================= ===========================================================
 Covergroup        Bins
@@ -233,8 +238,8 @@ command_end_cg    Every command against every ending it can have: DONE,
                   writing its output, FLUSHED, DESC_ERROR, SYNC_FAIL,
                   LOCK_FAIL, NO_PROGRESS, TRUNCATED, OVERRUN and BUS_ERROR
 desc_error_cg     Every descriptor error cause, 1 to 8
-primary_cg        Every pattern against every target of a measure or average
-                  that owned at least one gate
+primary_cg        Every pattern against every target, taken from the gate
+                  context of each gate that a measure or average owns
 average_cg        Phases 1, 2 and 4 of an average that completed
 scope_cg          Every probe against every trigger of a scope that completed
 histo_cg          Every source of a histogram that completed
