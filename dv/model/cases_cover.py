@@ -287,3 +287,29 @@ def cover_average_abort_output(build_dir):
     expect_ended(bench, "average", "ABORTED", 0xC20)
     expect_abort(bench, 0xC21)
     return finish(bench, build_dir)
+
+
+# ---------------------------------------------------------------------------
+# Stream
+# ---------------------------------------------------------------------------
+@test
+def cover_stream_abort_between(build_dir):
+    """A stream of three gates aborted after its first gate, while no gate is open."""
+    bench = data_bench(3.0)
+    s = bench.script
+    first, commit_model = commit_gate(bench)
+    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(3)]
+    s.timeout(infos[-1].fall_cycle + 200000)
+    s.play()
+    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
+    expect_commit(bench, commit_model)
+    s.wait_line(first.fall_cycle + 100)
+    s.push(data.stream_descriptor(3, cookie=0xA30))
+    s.wait_line(infos[0].fall_cycle + 600)
+    s.rd("STATUS", 0x4, 0x14)
+    bench.push_abort(0xA31)
+    s.ring(3, RECORD_TIMEOUT)
+    expect_ended(bench, "stream", "ABORTED", 0xA30)
+    expect_abort(bench, 0xA31)
+    s.wait_play()
+    return finish(bench, build_dir)
