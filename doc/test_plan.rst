@@ -75,97 +75,109 @@ Top-Level Tests
 
 The top-level tests are listed in dv/tb/tests.txt and cover the cases below.
 
-====================== ===================================================================
-Test                   Cases
-====================== ===================================================================
-regs_reset             Reset values and access rules of every register
-regs_random            Random register traffic against a register model
-measure_basic          EPR4 and PRBS7 over three gates, DONE
-measure_patterns       Every PRBS and a user pattern, equalizer adapting and fixed
-measure_targets        PR4, EPR4 and a custom target
-measure_back_to_back   Measures with different targets and patterns on gates 64 cycles
-                       apart
-measure_frontend       DC offset, asymmetry and gain loop in the readback
-measure_index          Start at the first gate after an index pulse
-gate_lengths           Gates of 4,097 to 4,160 T-samples 64 cycles apart at 3.6 Gb/s
-rate_low_slow and      Both rate ends with offsets of -0.2 % and +0.2 %, with the AXI
-three more             port ready on a random 60 % of cycles
-setup_commit           Setup writes around the commit, a write in the commit cycle, a
-                       setup for a queued command
-abort_states           Abort idle, armed, active, with records waiting and with queued
-                       commands
-queue_full             Push to a full queue, abort of a full queue
-desc_errors            Every descriptor error cause
-ring_full              Records waiting for ring space
-sync_fail, lock_fail,  The failure endings of a measure
+============================ ===================================================================
+Test                         Cases
+============================ ===================================================================
+regs_reset                   Reset values and access rules of every register
+regs_random                  Random register traffic against a register model
+measure_basic                EPR4 and PRBS7 over three gates, DONE
+measure_patterns             Every PRBS and a user pattern, equalizer adapting and fixed
+measure_targets              PR4, EPR4 and a custom target
+measure_back_to_back         Measures with different targets and patterns on gates 64 cycles
+                             apart
+measure_frontend             DC offset, asymmetry and gain loop in the readback
+measure_index                Start at the first gate after an index pulse
+gate_lengths                 Gates of 4,097 to 4,160 T-samples 64 cycles apart at 3.6 Gb/s
+rate_low_slow and            Both rate ends with offsets of -0.2 % and +0.2 %, with the AXI
+three more                   port ready on a random 60 % of cycles
+setup_commit                 Setup writes around the commit, a write in the commit cycle, a
+                             setup for a queued command
+abort_states                 Abort idle, armed, active, with records waiting and with queued
+                             commands
+queue_full                   Push to a full queue, abort of a full queue
+desc_errors                  Every descriptor error cause
+ring_full                    Records waiting for ring space
+sync_fail, lock_fail,        The failure endings of a measure
 lock_fail_bits
-relock_slip_prbs       Error burst forcing relock, slip sizes
-slip_user              User pattern relock after a burst and a one-bit slip
-erased_region          Erased region in a gate
-reset_traffic          Reset in mid-traffic and accesses in the first cycle after it
-snr_sweep              SNR from the energy and MSE sums from 12 to 30 dB
-ber_short, ber_long    BER against the floating-point model on EPR4
-measure_custom_edge,   Custom target at its limits, random measures, records waiting
-measure_random,        for ring space during a measure and an abort, sync window
-ring_full_measure,     edges, short gates, and lock failure on the user pattern
+relock_slip_prbs             Error burst forcing relock, slip sizes
+slip_user                    User pattern relock after a burst and a one-bit slip
+erased_region                Erased region in a gate
+reset_traffic                Reset in mid-traffic and accesses in the first cycle after it
+snr_sweep                    SNR from the energy and MSE sums from 12 to 30 dB
+ber_short, ber_long          BER against the floating-point model on EPR4
+measure_custom_edge,         Custom target at its limits, random measures, records waiting
+measure_random,              for ring space during a measure and an abort, sync window
+ring_full_measure,           edges, short gates, and lock failure on the user pattern
 abort_ring_full,
 sync_window,
 short_gates,
 lock_fail_user
-lock_fail_sync_gap     A gate without a mark inside a run of gates without lock
-slip_unresolved        FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
-snr_sweep_mid,         SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's own
-snr_sweep_high         band-limited interpolation
-snr_sweep_3000         SNR from 12 to 30 dB at 3.0 Gb/s and PW50/T 2.5, where the
-                       interpolation error is near its largest
-snr_sweep_3300         SNR from 12 to 30 dB at 3.3 Gb/s and PW50/T 2.5
-snr_sweep_pw20         SNR from 12 to 30 dB at 2.7 Gb/s and PW50/T 2.0, with more
-                       readback power near the ADC Nyquist frequency
-pw50_low_15 to         PW50/T at densities 1.5 to 3.0, 30 dB, 64 periods of PRBS9, four
-pw50_high_30,          phases, at 1.92 and 3.6 Gb/s, and with the peak T/8 off the grid
+lock_fail_sync_gap           A gate without a mark inside a run of gates without lock
+slip_unresolved              FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
+snr_sweep_mid,               SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's own
+snr_sweep_high               band-limited interpolation
+snr_sweep_3000               SNR from 12 to 30 dB at 3.0 Gb/s and PW50/T 2.5, where the
+                             interpolation error is near its largest
+snr_sweep_3300               SNR from 12 to 30 dB at 3.3 Gb/s and PW50/T 2.5
+snr_sweep_pw20               SNR from 12 to 30 dB at 2.7 Gb/s and PW50/T 2.0, with more
+                             readback power near the ADC Nyquist frequency
+pw50_low_15 to               PW50/T at densities 1.5 to 3.0, 30 dB, 64 periods of PRBS9, four
+pw50_high_30,                phases, at 1.92 and 3.6 Gb/s, and with the peak T/8 off the grid
 pw50_off_grid
-average_exact          PRBS7, two periods, four phases, every word of memory bit-exact
-average_prbs11         PRBS11 on 4,096-bit gates at 3.6 Gb/s, every position reached
-average_slow_offset,   Four phases at 1.92 Gb/s -0.2 % with a negative phase_offset
+average_exact                PRBS7, two periods, four phases, every word of memory bit-exact
+average_prbs11               PRBS11 on 4,096-bit gates at 3.6 Gb/s, every position reached
+average_slow_offset,         Four phases at 1.92 Gb/s -0.2 % with a negative phase_offset
 average_offset_slow
-average_user_split     User pattern whose period mod 16 is 7, blocks split at the wrap
-average_gate_drop      Gates ending mid-block and mid-pass
-average_sync_fail,     The failure endings of an average
+average_user_split           User pattern whose period mod 16 is 7, blocks split at the wrap
+average_gate_drop            Gates ending mid-block and mid-pass
+average_sync_fail,           The failure endings of an average
 average_no_progress
-average_no_stale       Quarter changes in mid-gate, no sample at the previous offset
-average_abort          Abort mid-pass and mid-calculation, then an average that completes
-average_desc_errors,   Period and region refusals, an average queued behind a measure
+average_no_stale             Quarter changes in mid-gate, no sample at the previous offset
+average_abort                Abort mid-pass and mid-calculation, then an average that completes
+average_desc_errors,         Period and region refusals, an average queued behind a measure
 average_after_measure
-stream_defaults        A stream alone with the DEFAULTS pattern and target
-stream_bits_only       Bits without error flags
-stream_gates_*         No-drop target: 4,096-bit gates 64 cycles apart at both rate ends
-                       and both ends of the offset range, port ready on 60 % of cycles
-stream_long_*          No-drop target: a gate of at least 10^6 bits at the same points
-stream_queued,         Queued streams on gates 64 cycles apart, two streams to separate
-stream_regions         regions
-stream_truncated,      Region end and a port stalled for 1,500 cycles
+stream_defaults              A stream alone with the DEFAULTS pattern and target
+stream_bits_only             Bits without error flags
+stream_gates_*               No-drop target: 4,096-bit gates 64 cycles apart at both rate ends
+                             and both ends of the offset range, port ready on 60 % of cycles
+stream_long_*                No-drop target: a gate of at least 10^6 bits at the same points
+stream_queued,               Queued streams on gates 64 cycles apart, two streams to separate
+stream_regions               regions
+stream_truncated,            Region end and a port stalled for 1,500 cycles
 stream_overrun
-stream_behind_capture  Stream priority behind a capture drain at 60 % acceptance
-histo_adc,             Histograms of every source against the model, clamping, several
-histo_frontend,        gates
+stream_behind_capture        Stream priority behind a capture drain at 60 % acceptance
+histo_adc,                   Histograms of every source against the model, clamping, several
+histo_frontend,              gates
 histo_path
-histo_path_settled     The path histograms on 16,000-T gates, judged from bit 300 of the
-                       preamble on
-histo_beside_measures  A histogram beside running and queued measures with a new setup
-scope_adc_triggers,    Trigger kinds and placement on the ADC, bits and path probes
+histo_path_settled           The path histograms on 16,000-T gates, judged from bit 300 of the
+                             preamble on
+histo_beside_measures        A histogram beside running and queued measures with a new setup
+scope_adc_triggers,          Trigger kinds and placement on the ADC, bits and path probes
 scope_bits,
 scope_path_probes
-scope_near_full        ADC probe, error-event trigger, pre + post = 32,768
-scope_stalled_drain    A new trigger while a drain meets a stalled port, then a scope
-scope_abort,           Aborts mid-fill and mid-drain, two scopes to separate regions
+scope_near_full              ADC probe, error-event trigger, pre + post = 32,768
+scope_stalled_drain          A new trigger while a drain meets a stalled port, then a scope
+scope_abort,                 Aborts mid-fill and mid-drain, two scopes to separate regions
 scope_queued
-timing_low_slow and    Residual phase error at the ports through the timing probe at both
-three more             rate ends and both ends of the offset range
-engines_together,      All four engines in the same gates, an abort with all four active,
-engines_abort,         and a reset with all four active followed by an access in the
-engines_reset          first cycle after reset
-memory_images          Memory compare, dump and unwritten-word commands of the testbench
-====================== ===================================================================
+timing_low_slow and          Residual phase error at the ports through the timing probe at both
+three more                   rate ends and both ends of the offset range
+engines_together,            All four engines in the same gates, an abort with all four active,
+engines_abort,               and a reset with all four active followed by an access in the
+engines_reset                first cycle after reset
+memory_images                Memory compare, dump and unwritten-word commands of the testbench
+cover_scope_matrix           Every probe with every trigger, each scope DONE with post samples
+                             from T0
+cover_pattern_targets        A measure with every pattern and every target, each DONE in its
+                             own gate
+cover_abort_armed            Every data command aborted while armed, one of each flushed behind
+                             them, and gates ending on the 15th detector engine
+cover_histo_aborts           A histo aborted between its gates and in its readout
+cover_bus_errors             An error response on the first data burst of a scope, a histo and
+                             a stream, each ending BUS_ERROR
+cover_average_bus_error,     A one-phase average ending BUS_ERROR, and one aborted while its
+cover_average_abort_output   output waits for a port that takes nothing
+cover_stream_abort_between   A stream aborted between its gates
+============================ ===================================================================
 
 Proofs
 ======
