@@ -72,8 +72,8 @@ module tb_cover
 
   // A measure, average, stream or histo starts at a gate rise after its arm,
   // and a scope at its arm, both after an index pulse when wait_index is set.
-  // A measure is armed without an arm pulse, so the STATUS busy bits mark
-  // the arm of every engine.
+  // The rise of a STATUS busy bit also marks an arm, so that a measure is
+  // followed as well as the commands of the engine units.
   always @(posedge i_clk) begin
     gate_before <= i_read_gate;
     busy_before <= i_status[CMD_ENGINES-1:0];
@@ -105,13 +105,13 @@ module tb_cover
   // -------------------------------------------------------------------------
   // Records from the AXI4 port
   // -------------------------------------------------------------------------
-  logic [AXI_ADDR_W-1:0] burst_address[$];
+  logic [ AXI_ADDR_W-1:0] burst_address[$];
   logic [AXIL_ADDR_W-1:0] host_address;
-  logic                  first_beat;
-  logic [          31:0] record_head;
-  logic [          31:0] record_flags;
-  int                    end_code;
-  int                    desc_cause;
+  logic                   first_beat;
+  logic [           31:0] record_head;
+  logic [           31:0] record_flags;
+  int                     end_code;
+  int                     desc_cause;
 
   function automatic int engine_of(logic [7:0] opcode);
     case (opcode)
