@@ -53,7 +53,7 @@ ONE_TOP_RUNS  := $(call runs_in,$(if $(SEED),tb.$(T)/$(SEED),$(filter tb.$(T)/%,
 endif
 
 .PHONY: synth all lint lint-verilator lint-slang lint-format format test test-unit test-top elab formal \
-        longrun model mutants mutant-draw tools-check clean FORCE
+        longrun coverage coverage-report model mutants mutant-draw tools-check clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -131,6 +131,21 @@ longrun: export TEST_TIMEOUT = $(LONG_TIMEOUT)
 longrun: $(call status_of,$(call runs_in,$(LONG_RUNS)))
 	@$(if $(LONG_RUNS),,echo "longrun: FAIL, dv/tb/longrun.txt lists no test"; exit 1)
 	@tools/test_summary.sh $(call runs_in,$(LONG_RUNS))
+
+# ---------------------------------------------------------------------------
+# Coverage
+# ---------------------------------------------------------------------------
+# The Verilator runs of the test lists write the data, so coverage shares
+# them with test. coverage-report merges what an earlier run left.
+COVERAGE_RUNS     := $(addprefix verilator/,$(UNIT_RUNS) $(TOP_RUNS))
+COVERAGE_TARGETS  := --line-total 95 --branch-total 90 --unit-min 85
+
+coverage: $(call status_of,$(COVERAGE_RUNS))
+	@$(if $(filter 1,$(COVERAGE)),,echo "coverage: FAIL, the runs were built with COVERAGE=$(COVERAGE)"; exit 1)
+	@$(COVERAGE_REPORT) --build $(BUILD) $(COVERAGE_TARGETS) $(COVERAGE_RUNS)
+
+coverage-report:
+	@$(COVERAGE_REPORT) --build $(BUILD) $(COVERAGE_TARGETS) $(COVERAGE_RUNS)
 
 # ---------------------------------------------------------------------------
 # Synthesis lint

@@ -645,6 +645,10 @@ module tb;
       $finish;
     end else begin
       $display("TEST FAILED %s", test_name);
+`ifdef TB_COVERAGE
+      // Coverage is written at $finish only, so it is written here before $fatal.
+      $c("Verilated::threadContextp()->coveragep()->write();");
+`endif
       $fatal(1, "test failed");
     end
   endtask
