@@ -18,7 +18,11 @@ WORD_MAX = (1 << 31) - 1
 FRACTION = 1 << 16
 BISECTIONS = 16
 QUARTERS = 4
-SHARPEN_GAIN = 5
+
+# Sharpening gain in 1/64 per bin of nco_step, zero outside the table
+GAIN_FIRST_STEP = 1 << 28
+GAIN_BIN_STEP = 1 << 22
+GAIN_TABLE = (15, 15, 15, 14, 11, 8, 6, 5, 4, 3, 2, 1, 1, 0, 0, 0)
 
 # Cycles from the T-sample that ends a pass to the first T-sample taken at the
 # next pass's quarter: the alignment line (DET_LATENCY + CHK_LATENCY = 264)
@@ -87,8 +91,9 @@ class Average:
     """
 
     def __init__(self, setup, pattern, phases, periods, user=None, switch=SWITCH_MIN,
-                 exact=True):
+                 exact=True, step=0):
         self.setup = setup
+        self.step = step
         self.pattern = pattern
         self.phases = phases
         self.periods = periods
@@ -180,7 +185,7 @@ class Average:
     # -----------------------------------------------------------------------
     def response(self):
         """Transition response g[n], interleaved by phase, words or floats."""
-        return transition_response(self.sums, self.signs, self.exact)
+        return transition_response(self.sums, self.signs, self.exact, self.step)
 
     def average_words(self):
         return [saturate_word(v) for v in self.sums.reshape(-1)]
@@ -196,19 +201,26 @@ def sharpen_shift(phases):
     return 10 - 2 * (phases.bit_length() - 1)
 
 
-def sharpen(words, phases):
-    """g[n] = h[n] + floor(5 (2 h[n] - h[n-1] - h[n+1]) / 2^(10 - 2k)), ends repeated."""
+def sharpen_gain(step):
+    """Gain of the table bin that nco_step falls in, zero outside the table."""
+    index = (step - GAIN_FIRST_STEP) // GAIN_BIN_STEP
+    return GAIN_TABLE[index] if 0 <= index < len(GAIN_TABLE) else 0
+
+
+def sharpen(words, phases, step):
+    """g[n] = h[n] + floor(G (2 h[n] - h[n-1] - h[n+1]) / 2^(10 - 2k)), ends repeated."""
+    gain = sharpen_gain(step)
     shift = sharpen_shift(phases)
     last = len(words) - 1
     out = []
     for n, value in enumerate(words):
         before = words[max(n - 1, 0)]
         after = words[min(n + 1, last)]
-        out.append(saturate_word(value + ((SHARPEN_GAIN * (2 * value - before - after)) >> shift)))
+        out.append(saturate_word(value + ((gain * (2 * value - before - after)) >> shift)))
     return out
 
 
-def transition_response(sums, signs, exact=True):
+def transition_response(sums, signs, exact=True, step=0):
     """Interleaved response of the averages.
 
     Integer sums give the instance's words: h in 48 bits, saturated and
@@ -234,7 +246,7 @@ def transition_response(sums, signs, exact=True):
             for i, value in enumerate(np.cumsum(correlation)):
                 out[i * phases + j] = float(value)
     if exact:
-        return sharpen([saturate_word(v) for v in out], phases)
+        return sharpen([saturate_word(v) for v in out], phases, step)
     return out
 
 

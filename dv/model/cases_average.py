@@ -132,7 +132,7 @@ def dump_output(bench, build_dir, model, number, offset=0):
     bench.script.dump_memory(record_address(bench, number, 0), scr.RECORD_BYTES // 4,
                              "record.dump")
     with open(os.path.join(build_dir, "average.txt"), "w") as handle:
-        handle.write(f"{model.pattern} {model.phases} {model.period}\n")
+        handle.write(f"{model.pattern} {model.phases} {model.period} {model.step}\n")
         handle.write(" ".join(str(int(v)) for v in model.signs) + "\n")
     open(os.path.join(build_dir, "check"), "w").close()
 
@@ -149,9 +149,9 @@ def check_output(gen_dir, run_dir):
     on that response within 2^-12 T and 2^-16 of the peak.
     """
     with open(os.path.join(gen_dir, "average.txt")) as handle:
-        _, phases, period = handle.readline().split()
+        _, phases, period, step = handle.readline().split()
         signs = np.array([int(v) for v in handle.readline().split()], dtype=np.int64)
-    phases, period = int(phases), int(period)
+    phases, period, step = int(phases), int(period), int(step)
     dumps = [os.path.join(run_dir, name) for name in ("average.dump", "record.dump")]
     missing = [path for path in dumps if not os.path.exists(path)]
     if missing:
@@ -167,7 +167,7 @@ def check_output(gen_dir, run_dir):
                  for j in range(phases)]
     errors = []
     expected = [averager.saturate_word(v)
-                for v in averager.transition_response(matrix, signs)]
+                for v in averager.transition_response(matrix, signs, step=step)]
     differ = [n for n, (a, b) in enumerate(zip(expected, seen)) if signed_word(b) != a]
     if differ:
         n = differ[0]
@@ -256,7 +256,8 @@ def run_model(bench, pattern, phases, periods, infos, samples_of, exact=True,
     models = []
     for switch in switches:
         model = averager.Average(bench.setup, pattern, phases, periods, user=user,
-                                 switch=switch, exact=exact)
+                                 switch=switch, exact=exact,
+                                 step=bench.channel_registers()["TR_STEP"])
         for gate in average_gates(bench, infos, samples_of):
             if model.status is not None:
                 break

@@ -1,3 +1,4 @@
+rtl/averager/wgx_avg_gain_pkg.sv
 rtl/averager/wgx_avg_pkg.sv
 rtl/averager/wgx_avg_xbar.sv
 rtl/averager/wgx_avg_banks.sv

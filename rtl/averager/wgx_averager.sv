@@ -5,6 +5,7 @@
 module wgx_averager
   import wgx_pkg::*;
   import wgx_avg_pkg::*;
+  import wgx_avg_gain_pkg::*;
 (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -27,6 +28,8 @@ module wgx_averager
   localparam logic [PERIOD_W-1:0] PERIOD_PRBS7 = PERIOD_W'(127);
   localparam logic [PERIOD_W-1:0] PERIOD_PRBS9 = PERIOD_W'(511);
   localparam logic [PERIOD_W-1:0] PERIOD_PRBS11 = PERIOD_W'(2047);
+  localparam int GAIN_INDEX_W = $clog2(GAIN_BINS);
+  localparam int GAIN_TOP_LSB = GAIN_BIN_LSB + GAIN_INDEX_W;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -54,6 +57,7 @@ module wgx_averager
     logic [USER_LEN_W-1:0] user_len;
     logic [LIMIT_W-1:0]    sync_fail;
     logic [LIMIT_W-1:0]    no_progress;
+    logic [GAIN_W-1:0]     gain;
     tsamp_t [LANES-1:0]    offs;
   } in_t;
 
@@ -72,6 +76,7 @@ module wgx_averager
   logic     [ PERIOD_W-1:0] period_r;
   logic     [  LIMIT_W-1:0] sync_limit_r;
   logic     [  LIMIT_W-1:0] progress_limit_r;
+  logic     [   GAIN_W-1:0] gain_r;
   status_e                  status_r;
   logic                     abort;
 
@@ -107,6 +112,11 @@ module wgx_averager
     in_nxt.sync_fail   = i_ctx.setup.sync_fail_gates;
     in_nxt.no_progress = i_ctx.setup.no_progress_gates;
     in_nxt.offs        = i_align.offs;
+
+    // sharpening gain of the gate's bit period, zero outside the table
+    if (i_ctx.setup.nco_step[31:GAIN_TOP_LSB] == GAIN_FIRST_STEP[31:GAIN_TOP_LSB]) begin
+      in_nxt.gain = GAIN_TABLE[i_ctx.setup.nco_step[GAIN_TOP_LSB-1:GAIN_BIN_LSB]];
+    end
 
     // data lanes are one run that ends at the block end
     for (int lane = LANES - 1; lane >= 0; lane--) begin
@@ -259,6 +269,7 @@ module wgx_averager
       period_r         <= '0;
       sync_limit_r     <= '0;
       progress_limit_r <= '0;
+      gain_r           <= '0;
       push_r           <= 1'b0;
       entry_r          <= '0;
     end else begin
@@ -285,6 +296,7 @@ module wgx_averager
         room_r           <= period_now;
         sync_limit_r     <= in_r.sync_fail;
         progress_limit_r <= in_r.no_progress;
+        gain_r           <= in_r.gain;
         started_r        <= 1'b1;
       end
 
@@ -461,6 +473,7 @@ module wgx_averager
       .i_period    (period_r),
       .i_phases    (phases_r),
       .i_shift     (phase_shift_r),
+      .i_gain      (gain_r),
       .o_done      (corr_done),
       .o_pat_start (pattern_start),
       .o_pat_ready (pattern_ready),

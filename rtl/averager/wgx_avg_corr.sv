@@ -5,6 +5,7 @@
 module wgx_avg_corr
   import wgx_pkg::*;
   import wgx_avg_pkg::*;
+  import wgx_avg_gain_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,6 +15,7 @@ module wgx_avg_corr
     input  logic [PERIOD_W-1:0] i_period,
     input  logic [         2:0] i_phases,
     input  logic [         1:0] i_shift,
+    input  logic [  GAIN_W-1:0] i_gain,
     output logic                o_done,
 
     // Pattern bits
@@ -51,7 +53,7 @@ module wgx_avg_corr
   localparam int HIGH_W = LAG_SUM_W - LOW_W - MID_W;
   localparam int READ_LATENCY = 3;
   localparam int SHARP_W = ACC_W + 3;
-  localparam int SCALED_W = ACC_W + 5;
+  localparam int SCALED_W = SHARP_W + GAIN_W;
 
   typedef enum logic [3:0] {
     C_IDLE,
@@ -100,6 +102,8 @@ module wgx_avg_corr
   // Sharpening
   logic        [    H_ADDR_W-1:0]             h_last_r;
   logic        [             3:0]             sharp_shift_r;
+  logic        [      GAIN_W-1:0]             gain_r;
+  logic signed [    SCALED_W-1:0]             scaled;
   logic        [    H_ADDR_W-1:0]             issue_count_r;
   logic        [    H_ADDR_W-1:0]             raddr_r;
   logic                                       issue_last;
@@ -358,11 +362,13 @@ module wgx_avg_corr
     if (!i_rst_n) begin
       h_last_r      <= '0;
       sharp_shift_r <= '0;
+      gain_r        <= '0;
       issue_count_r <= '0;
       raddr_r       <= '0;
     end else if (i_start) begin
       h_last_r      <= H_ADDR_W'((LAGS << i_shift) - 1);
       sharp_shift_r <= 4'd10 - {1'b0, i_shift, 1'b0};
+      gain_r        <= i_gain;
       issue_count_r <= '0;
       raddr_r       <= '0;
     end else if (state_r == C_SHARPEN) begin
@@ -373,7 +379,16 @@ module wgx_avg_corr
     end
   end
 
-  // h + floor(5 (2 h - h_before - h_after) / 2^shift)
+  // h + floor(gain (2 h - h_before - h_after) / 2^shift)
+  always_comb begin
+    scaled = '0;
+    for (int b = 0; b < GAIN_W; b++) begin
+      if (gain_r[b]) begin
+        scaled = scaled + (SCALED_W'(diff_r) <<< b);
+      end
+    end
+  end
+
   assign sharp_sum = $signed(
       {scaled_h_r[ACC_W-1], scaled_h_r[ACC_W-1], scaled_h_r}
   ) + (ACC_W + 2)'(scaled_r >>> sharp_shift_r);
@@ -414,7 +429,7 @@ module wgx_avg_corr
       diff_h_r <= next_r;
 
       scaled_valid_r <= diff_valid_r;
-      scaled_r <= SCALED_W'(diff_r) + (SCALED_W'(diff_r) <<< 2);
+      scaled_r <= scaled;
       scaled_h_r <= diff_h_r;
 
       sharp_valid_r <= scaled_valid_r;

@@ -152,17 +152,28 @@ def wrap48(value):
     return value - (1 << 48) if value >> 47 else value
 
 
-def sharpen(h, phases):
+# Sharpening gain per 1/64 T bin of nco_step from T = 1, zero elsewhere
+GAIN_TABLE = (15, 15, 15, 14, 11, 8, 6, 5, 4, 3, 2, 1, 1, 0, 0, 0)
+
+
+def sharpen_gain(step):
+    if step >> 26 != 0b000100:
+        return 0
+    return GAIN_TABLE[(step >> 22) & 0xF]
+
+
+def sharpen(h, phases, step):
     shift = {1: 10, 2: 8, 4: 6}[phases]
+    gain = sharpen_gain(step)
     last = len(h) - 1
     g = []
     for n, value in enumerate(h):
         bend = 2 * value - h[max(n - 1, 0)] - h[min(n + 1, last)]
-        g.append(sat32(value + ((5 * bend) >> shift)))
+        g.append(sat32(value + ((gain * bend) >> shift)))
     return g
 
 
-def correlate(acc, bits, phases):
+def correlate(acc, bits, phases, step):
     period = len(bits)
     nrz = [1 if b else -1 for b in bits]
     h = [0] * (LAGS * phases)
@@ -173,7 +184,7 @@ def correlate(acc, bits, phases):
             c = wrap48(sum(acc[j][p] * nrz[(p - lag) % period] for p in range(period)))
             run = wrap48(run + c)
             h[k * phases + j] = sat32(run)
-    return sharpen(h, phases)
+    return sharpen(h, phases, step)
 
 
 # ---------------------------------------------------------------------------

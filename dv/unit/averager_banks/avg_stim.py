@@ -20,6 +20,7 @@ TS_MIN = -512
 TS_MAX = 511
 FIRST_BLOCK = 300
 CASE_WORDS = 32
+NCO_STEP_3G6 = 0x11111111
 USER_WORDS = 128
 
 # Case flags
@@ -40,7 +41,8 @@ def lorentz(t, pw50):
 class Case:
     def __init__(self, rng, name, pattern=0, periods=2, phases=1, user_len=0, user_words=None,
                  delay=40, ready=100, sync_fail=0, no_progress=0, pw50=2.5, skew=0.0,
-                 amplitude=120.0, noise=2.0, offset=0x100, length=0, dc=0.0):
+                 amplitude=120.0, noise=2.0, offset=0x100, length=0, dc=0.0,
+                 step=NCO_STEP_3G6):
         self.rng = rng
         self.name = name
         self.pattern = pattern
@@ -62,6 +64,7 @@ class Case:
         self.dc = dc
         self.offset = offset
         self.length = length
+        self.step = step
         self.entries = []
         self.tag = 0
         self.acc = model.Accumulator(self.period, periods, phases, sync_fail, no_progress)
@@ -214,7 +217,7 @@ class Case:
             status = self.acc.status
             results[4] = self.acc.gates
         elif self.acc.done:
-            h = model.correlate(self.acc.acc, self.bits, self.phases)
+            h = model.correlate(self.acc.acc, self.bits, self.phases, self.step)
             peak, tp, pw50, no_peak = model.peak_pw50(h, self.phases)
             problems = model.check_against_float(h, self.phases, (peak, tp, pw50, no_peak))
             if problems:
@@ -275,6 +278,7 @@ def write(out_dir, cases, max_wait=60000):
         cfg[10] = getattr(case, "abort_open", 0)
         cfg[22] = getattr(case, "abort_close", 0)
         cfg[23] = 8 if getattr(case, "no_peak", 0) else 0
+        cfg[24] = case.step
         cfg[11] = status
         for i in range(5):
             cfg[12 + i] = results[i] & 0xFFFFFFFF

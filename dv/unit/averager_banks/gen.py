@@ -44,13 +44,13 @@ def main(out_dir):
 
     # P mod 16 = 7 with sparse blocks
     case = user_case(rng, "user135_two_phases", 135, periods=3, phases=2, delay=64, ready=30,
-                     pw50=2.0)
+                     pw50=2.0, step=0x10C00000)
     case.gates_until_done(nbits=1500, sync_at=33, density=0.6)
     cases.append(case)
 
     # P mod 16 = 0
     case = user_case(rng, "user256_two_phases", 256, periods=2, phases=2, delay=100, pw50=3.0,
-                     skew=-0.2)
+                     skew=-0.2, step=0x20000000)
     case.gates_until_done(nbits=3000, sync_at=52)
     cases.append(case)
 
@@ -67,7 +67,7 @@ def main(out_dir):
 
     # PRBS11, the longest period
     case = stim.Case(rng, "prbs11_two_phases", pattern=2, periods=1, phases=2, delay=150,
-                     pw50=1.5, skew=0.4)
+                     pw50=1.5, skew=0.4, step=0x10000000)
     case.gates_until_done(nbits=4096, sync_at=48)
     cases.append(case)
 

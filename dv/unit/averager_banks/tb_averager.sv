@@ -219,6 +219,7 @@ module tb;
     ctx.setup.user_len          = USER_LEN_W'(config_mem[base+6]);
     ctx.setup.sync_fail_gates   = config_mem[base+7][7:0];
     ctx.setup.no_progress_gates = config_mem[base+7][15:8];
+    ctx.setup.nco_step          = config_mem[base+24];
     cmd                         = '0;
     cmd.desc[0]                 = 32'(OP_AVERAGE);
     cmd.desc[1]                 = config_mem[base+2];
