@@ -36,6 +36,7 @@ wgx_avg_mul        Sequential carry-save multiplier
 wgx_avg_wadd       Wide adder that adds one 16- or 21-bit chunk a cycle
 wgx_avg_out        Readout into 16-byte beats for the DMA client
 wgx_avg_pkg        Widths, calculation steps, entry and bank records
+wgx_avg_gain_pkg   Sharpening gains per bin of nco_step (generated)
 ================== ==========================================================
 
 Ports
@@ -48,7 +49,7 @@ Port          Dir   Type         Use
 ============= ===== ============ =============================================
 i_ctx         in    gate_ctx_t   average, cmd_first, setup.user_len,
                                  setup.sync_fail_gates,
-                                 setup.no_progress_gates
+                                 setup.no_progress_gates, setup.nco_step
 i_align       in    ablk_t       hdr, pass and offs of the alignment line
 i_chk         in    cblk_t       data mask and sync_found of the same block
 i_cmd         in    eng_cmd_t    arm, abort, descriptor words 1, 2, 4 and 5
@@ -161,13 +162,19 @@ Sharpening
 Once every phase is written, the memory is read back in order as h[0],
 h[0], h[1], ..., h[N-1], h[N-1], one word a cycle, so the repeated end
 samples of the interface's rule need no logic of their own. Each word is
-written over in place by h[n] + floor(5 (2 h[n] - h[n-1] - h[n+1]) / 2^s),
+written over in place by h[n] + floor(G (2 h[n] - h[n-1] - h[n+1]) / 2^s),
 with s = 6, 8 and 10 for four, two and one phases. The second difference,
-five times it and the saturated sum take one register stage each. A word is
-written at least six cycles after the last read request for it, so the reads always
-see the unsharpened sequence. The largest sharpened word and its index, the
-first of equal values, are kept as the words are written, and the pass
-takes N + 8 cycles.
+its product with G and the saturated sum take one register stage each. The
+product is a sum of up to four shifted copies of the difference, one for
+each bit of G. A word is written at least six cycles after the last read
+request for it, so the reads always see the unsharpened sequence. The
+largest sharpened word and its index, the first of equal values, are kept
+as the words are written, and the pass takes N + 8 cycles.
+
+G is looked up in the input stage from the nco_step of the gate context
+and held from the command's first gate, with the pattern period and the
+limits. The table is generated with the timing unit's tables from the same
+quantized Farrow coefficients (wgx_avg_gain_pkg).
 
 Peak and PW50
 =============
@@ -226,29 +233,38 @@ period off the sample grid gives, its response is within 1.3 % of unity up
 to 0.35 of the sample rate and falls to 0.97 at 0.4, 0.72 at 0.45 and 0.34
 at 0.5. Narrow pulses at the top rate carry enough content there to widen.
 
-The sharpening has the response 1 + (5 phases^2 / 512) (1 - cos(2 pi f T /
+The sharpening has the response 1 + (G phases^2 / 512) (1 - cos(2 pi f T /
 phases)), with f in cycles per sample and T in samples, which is the same
-at low frequencies for every number of phases. It does not know the channel
-rate, and at 1.92 Gb/s it also narrows pulses that the interpolator hardly
-widened. The gain 5/64 is therefore the one with the smallest largest error
-over the PW50 tests. The readings of the instance before and after the
-sharpening are listed below, each against the model's PW50/T. At 1.92 Gb/s
-the error changes sign and reaches 1.66 %, which is the price of one gain
-for every rate.
+at low frequencies for every number of phases. G comes from the fit to the
+inverse of that mean response given in the interface's Average section, so
+it follows the rate and is not tuned to the tests. At 3.6 Gb/s (T = 1.0667
+samples, nco_step 11111111h) the fit over bin 4 gives 10.85 and G = 11. At
+1.92 Gb/s the band of the pulse ends at 0.25 of the sample rate, where the
+mean response is flat, and G = 0. The fit over the bins and the table are
+printed by the generator.
 
-============= ========= ======= ======== ======== ========
-Test          Rate Gb/s Density Model    Before   After
-============= ========= ======= ======== ======== ========
-pw50_low_15   1.92      1.5     1.47405  +1.06 %  -1.16 %
-pw50_low_20   1.92      2.0     2.00239  -0.00 %  -1.37 %
-pw50_low_25   1.92      2.5     2.49392  +0.38 %  -0.46 %
-pw50_low_30   1.92      3.0     2.98965  +0.07 %  -0.57 %
-pw50_high_15  3.6       1.5     1.76871  +2.49 %  +1.63 %
-pw50_high_20  3.6       2.0     2.10633  +1.78 %  +0.94 %
-pw50_high_25  3.6       2.5     2.51799  +0.98 %  +0.25 %
-pw50_high_30  3.6       3.0     2.99003  +0.30 %  -0.30 %
-pw50_off_grid 1.92      1.5     1.48627  +0.64 %  -1.66 %
-============= ========= ======= ======== ======== ========
+The readings of the instance are listed below, each against the model's
+PW50/T, without sharpening, with one gain of 5/64 for every rate (the gain
+with the smallest largest error over these tests) and with the gain of the
+table.
+
+============= ========= ======= ======== ======== ======== ========
+Test          Rate Gb/s Density Model    Plain    G = 5    G(T)
+============= ========= ======= ======== ======== ======== ========
+pw50_low_15   1.92      1.5     1.47405  +1.06 %  -1.16 %  +1.06 %
+pw50_low_20   1.92      2.0     2.00239  -0.00 %  -1.37 %  -0.00 %
+pw50_low_25   1.92      2.5     2.49392  +0.38 %  -0.46 %  +0.38 %
+pw50_low_30   1.92      3.0     2.98965  +0.07 %  -0.57 %  +0.07 %
+pw50_high_15  3.6       1.5     1.76871  +2.49 %  +1.63 %  +0.63 %
+pw50_high_20  3.6       2.0     2.10633  +1.78 %  +0.94 %  -0.04 %
+pw50_high_25  3.6       2.5     2.51799  +0.98 %  +0.25 %  -0.61 %
+pw50_high_30  3.6       3.0     2.99003  +0.30 %  -0.30 %  -1.00 %
+pw50_off_grid 1.92      1.5     1.48627  +0.64 %  -1.66 %  +0.64 %
+============= ========= ======= ======== ======== ======== ========
+
+The largest error is now the +1.06 % of pw50_low_15, which the sharpening
+leaves as it is. At 3.6 Gb/s one gain serves every density, so density 1.5
+still reads wide and density 3.0 reads narrow.
 
 Output
 ======
@@ -322,7 +338,8 @@ Test             Cases
 averager_banks   P mod 16 of 0, 1, 7, 3 and 15 (PRBS7, PRBS9, PRBS11, user
                  patterns of 129, 135, 256 and 1,011 bits), one, two and four
                  phases, gates that end in mid-block and mid-pass, sparse
-                 and dense streams, DMA backpressure
+                 and dense streams, DMA backpressure, nco_step in the bins
+                 of gains 15, 14 and 11 and outside the table
 averager_ends    Sync misses below the limit, SYNC_FAIL, NO_PROGRESS, a gate
                  of an earlier command, abort in mid-pass, in the
                  correlation, in the output and in the calculation, a reset

@@ -587,12 +587,49 @@ passes content above 0.4 of the ADC sample rate with less than unit gain
 and so widens narrow pulses. With phases = 2^k and N = 65 * phases, every
 h[n] is replaced by
 
-  h[n] + floor(5 * (2 * h[n] - h[n-1] - h[n+1]) / 2^(10 - 2k))
+  h[n] + floor(G * (2 * h[n] - h[n-1] - h[n+1]) / 2^(10 - 2k))
 
 saturated to signed 32 bits, where h[-1] = h[0], h[N] = h[N-1] and the
-neighbours are the values before sharpening. The gain is fixed and does not
-follow the channel rate. The transition response h below is the sharpened
-sequence.
+neighbours are the values before sharpening. The transition response h below
+is the sharpened sequence.
+
+The gain G follows the bit period. It is read from the nco_step of the setup
+in effect at the average's first gate (TR_STEP, T in samples with 28
+fraction bits). For 2^28 <= nco_step < 2^28 + 2^26 (T from 1 to 1.25
+samples), G is the entry floor((nco_step - 2^28) / 2^22) of the table
+below, whose bins are 1/64 sample wide. For every other nco_step G is 0.
+The table lists the first nco_step of each bin.
+
+=== ========== ======== ==
+Bin nco_step   T from   G
+=== ========== ======== ==
+0   10000000   1.000000 15
+1   10400000   1.015625 15
+2   10800000   1.031250 15
+3   10C00000   1.046875 14
+4   11000000   1.062500 11
+5   11400000   1.078125  8
+6   11800000   1.093750  6
+7   11C00000   1.109375  5
+8   12000000   1.125000  4
+9   12400000   1.140625  3
+10  12800000   1.156250  2
+11  12C00000   1.171875  1
+12  13000000   1.187500  1
+13  13400000   1.203125  0
+14  13800000   1.218750  0
+15  13C00000   1.234375  0
+=== ========== ======== ==
+
+The gains are fitted to the interpolator's own coefficients. For a bit period
+of T samples, D(f) is the interpolator's response at f cycles per sample,
+averaged over mu from 0 to 1. The gain g is the weighted least-squares fit of
+1 + 2 g (1 - cos(2 pi f T / 4)) to 1 / D(f) for f from 0 to 1 / (2T), with
+the weight exp(-2 pi T f) of a Lorentzian pulse of PW50 = 2T, and the sums
+are taken over eight values of T spread evenly across the bin. G is 64 g
+rounded to the nearest integer and limited to 0 to 15. From T = 1.25 to
+T = 4 the fit rounds to 0. The same G serves one and two phases, whose
+shifts keep the low-frequency response of the four-phase fit.
 
 The peak is the largest h[n], the first one where several are equal, at
 index m. If m is the first or last index the results are zero and FLAGS bit
