@@ -68,62 +68,67 @@ module wgx_avg_corr
     C_SHARPEN_END
   } corr_state_e;
 
-  corr_state_e                                state_r;
-  logic        [      PASS_W-1:0]             phase_r;
-  logic        [       LAG_W-1:0]             count_r;
-  logic        [       POS_W-1:0]             pos_r;
-  logic        [        LAGS-1:0]             window_r;
-  logic        [        LAGS-1:0][ LOW_W-1:0] low_r;
-  logic        [        LAGS-1:0][ MID_W-1:0] mid_r;
-  logic        [        LAGS-1:0][HIGH_W-1:0] high_r;
-  logic        [        LAGS-1:0]             carry_low_r;
-  logic        [        LAGS-1:0]             carry_mid_r;
-  logic        [READ_LATENCY-1:0]             rd_valid_r;
-  logic        [READ_LATENCY-1:0]             rd_bit_r;
-  logic        [   LAG_SUM_W-1:0]             value_r;
-  logic                                       step_valid_r;
-  logic                                       step_bit_r;
-  logic                                       issue;
-  logic                                       shift_in;
-  logic                                       summing;
-  logic                                       last_pos;
-  logic                                       in_flight;
-  logic signed [       SUM_W-1:0]             run_r;
-  logic                                       run_valid_r;
-  logic        [    H_ADDR_W-1:0]             run_index_r;
-  logic        [    H_ADDR_W-1:0]             index_r;
-  logic signed [       ACC_W-1:0]             h_value;
-  logic                                       h_valid_r;
-  logic signed [       ACC_W-1:0]             h_r;
-  logic        [    H_ADDR_W-1:0]             h_index_r;
-  logic                                       peak_seen_r;
-  logic                                       better;
+  corr_state_e                                  state_r;
+  logic        [      PASS_W-1:0]               phase_r;
+  logic        [       LAG_W-1:0]               count_r;
+  logic        [       POS_W-1:0]               pos_r;
+  logic        [        LAGS-1:0]               window_r;
+  logic        [        LAGS-1:0][   LOW_W-1:0] low_r;
+  logic        [        LAGS-1:0][   MID_W-1:0] mid_r;
+  logic        [        LAGS-1:0][  HIGH_W-1:0] high_r;
+  logic        [        LAGS-1:0]               carry_low_r;
+  logic        [        LAGS-1:0]               carry_mid_r;
+  logic        [READ_LATENCY-1:0]               rd_valid_r;
+  logic        [READ_LATENCY-1:0]               rd_bit_r;
+  logic        [   LAG_SUM_W-1:0]               value_r;
+  logic                                         step_valid_r;
+  logic                                         step_bit_r;
+  logic                                         issue;
+  logic                                         shift_in;
+  logic                                         summing;
+  logic                                         last_pos;
+  logic                                         in_flight;
+  logic signed [       SUM_W-1:0]               run_r;
+  logic                                         run_valid_r;
+  logic        [    H_ADDR_W-1:0]               run_index_r;
+  logic        [    H_ADDR_W-1:0]               index_r;
+  logic signed [       ACC_W-1:0]               h_value;
+  logic                                         h_valid_r;
+  logic signed [       ACC_W-1:0]               h_r;
+  logic        [    H_ADDR_W-1:0]               h_index_r;
+  logic                                         peak_seen_r;
+  logic                                         better;
 
   // Sharpening
-  logic        [    H_ADDR_W-1:0]             h_last_r;
-  logic        [             3:0]             sharp_shift_r;
-  logic        [      GAIN_W-1:0]             gain_r;
-  logic signed [    SCALED_W-1:0]             scaled;
-  logic        [    H_ADDR_W-1:0]             issue_count_r;
-  logic        [    H_ADDR_W-1:0]             raddr_r;
-  logic                                       issue_last;
-  logic        [READ_LATENCY-1:0]             sharp_rd_r;
-  logic                                       arrival;
-  logic        [             1:0]             seen_r;
-  logic signed [       ACC_W-1:0]             next_r;
-  logic signed [       ACC_W-1:0]             this_r;
-  logic                                       diff_valid_r;
-  logic signed [     SHARP_W-1:0]             diff_r;
-  logic signed [       ACC_W-1:0]             diff_h_r;
-  logic                                       scaled_valid_r;
-  logic signed [    SCALED_W-1:0]             scaled_r;
-  logic signed [       ACC_W-1:0]             scaled_h_r;
-  logic signed [       ACC_W+1:0]             sharp_sum;
-  logic                                       sharp_valid_r;
-  logic signed [       ACC_W-1:0]             sharp_r;
-  logic        [    H_ADDR_W-1:0]             sharp_index_r;
-  logic        [    H_ADDR_W-1:0]             sharp_next_r;
-  logic                                       sharp_busy;
+  logic        [    H_ADDR_W-1:0]               h_last_r;
+  logic        [             1:0]               sharp_shift_r;
+  logic        [      GAIN_W-1:0]               gain_r;
+  logic        [      GAIN_W-1:0][SCALED_W-1:0] scaled_rows;
+  logic        [    SCALED_W-1:0]               scaled_tree_sum;
+  logic        [    SCALED_W-1:0]               scaled_tree_carry;
+  logic signed [    SCALED_W-1:0]               scaled;
+  logic signed [       ACC_W+1:0]               scaled_shifted;
+  logic        [    H_ADDR_W-1:0]               issue_count_r;
+  logic        [    H_ADDR_W-1:0]               raddr_r;
+  logic                                         issue_last;
+  logic        [READ_LATENCY-1:0]               sharp_rd_r;
+  logic                                         arrival;
+  logic        [             1:0]               seen_r;
+  logic signed [       ACC_W-1:0]               next_r;
+  logic signed [       ACC_W-1:0]               this_r;
+  logic                                         diff_valid_r;
+  logic signed [     SHARP_W-1:0]               diff_r;
+  logic signed [       ACC_W-1:0]               diff_h_r;
+  logic                                         scaled_valid_r;
+  logic signed [       ACC_W+1:0]               scaled_r;
+  logic signed [       ACC_W-1:0]               scaled_h_r;
+  logic signed [       ACC_W+1:0]               sharp_sum;
+  logic                                         sharp_over;
+  logic                                         sharp_valid_r;
+  logic signed [       ACC_W-1:0]               sharp_r;
+  logic        [    H_ADDR_W-1:0]               sharp_index_r;
+  logic        [    H_ADDR_W-1:0]               sharp_next_r;
+  logic                                         sharp_busy;
 
   // -------------------------------------------------------------------------
   // Sequence
@@ -367,7 +372,7 @@ module wgx_avg_corr
       raddr_r       <= '0;
     end else if (i_start) begin
       h_last_r      <= H_ADDR_W'((LAGS << i_shift) - 1);
-      sharp_shift_r <= 4'd10 - {1'b0, i_shift, 1'b0};
+      sharp_shift_r <= i_shift;
       gain_r        <= i_gain;
       issue_count_r <= '0;
       raddr_r       <= '0;
@@ -379,19 +384,41 @@ module wgx_avg_corr
     end
   end
 
-  // h + floor(gain (2 h - h_before - h_after) / 2^shift)
-  always_comb begin
-    scaled = '0;
-    for (int b = 0; b < GAIN_W; b++) begin
-      if (gain_r[b]) begin
-        scaled = scaled + (SCALED_W'(diff_r) <<< b);
-      end
-    end
+  // h + floor(gain (2 h - h_before - h_after) / 2^(10 - 2 shift))
+  for (genvar b = 0; b < GAIN_W; b++) begin : g_scaled_row
+    assign scaled_rows[b] = gain_r[b] ? SCALED_W'(diff_r) <<< b : '0;
   end
 
-  assign sharp_sum = $signed(
-      {scaled_h_r[ACC_W-1], scaled_h_r[ACC_W-1], scaled_h_r}
-  ) + (ACC_W + 2)'(scaled_r >>> sharp_shift_r);
+  wgx_csa_tree #(
+      .ROWS (GAIN_W),
+      .WIDTH(SCALED_W)
+  ) u_scaled_tree (
+      .i_rows (scaled_rows),
+      .o_sum  (scaled_tree_sum),
+      .o_carry(scaled_tree_carry)
+  );
+
+  wgx_add_fast #(
+      .WIDTH(SCALED_W)
+  ) u_scaled_add (
+      .i_a    (scaled_tree_sum),
+      .i_b    (scaled_tree_carry),
+      .i_carry(1'b0),
+      .o_sum  (scaled)
+  );
+
+  // The shift is one of three constants for the whole pass, so it is a
+  // select here rather than a shifter in front of the add below.
+  always_comb begin
+    case (sharp_shift_r)
+      2'd0:    scaled_shifted = (ACC_W + 2)'(scaled >>> 10);
+      2'd1:    scaled_shifted = (ACC_W + 2)'(scaled >>> 8);
+      default: scaled_shifted = (ACC_W + 2)'(scaled >>> 6);
+    endcase
+  end
+
+  assign sharp_sum  = $signed({scaled_h_r[ACC_W-1], scaled_h_r[ACC_W-1], scaled_h_r}) + scaled_r;
+  assign sharp_over = (sharp_sum[ACC_W+1:ACC_W-1] != '0) && (sharp_sum[ACC_W+1:ACC_W-1] != '1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -429,12 +456,12 @@ module wgx_avg_corr
       diff_h_r <= next_r;
 
       scaled_valid_r <= diff_valid_r;
-      scaled_r <= scaled;
+      scaled_r <= scaled_shifted;
       scaled_h_r <= diff_h_r;
 
       sharp_valid_r <= scaled_valid_r;
-      sharp_r       <= (sharp_sum > (ACC_W + 2)'(H_MAX)) ? ACC_W'(H_MAX) :
-                       (sharp_sum < (ACC_W + 2)'(H_MIN)) ? ACC_W'(H_MIN) : ACC_W'(sharp_sum);
+      if (sharp_over) sharp_r <= sharp_sum[ACC_W+1] ? ACC_W'(H_MIN) : ACC_W'(H_MAX);
+      else sharp_r <= ACC_W'(sharp_sum);
       if (scaled_valid_r) begin
         sharp_index_r <= sharp_next_r;
         sharp_next_r  <= sharp_next_r + 1'b1;
