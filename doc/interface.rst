@@ -148,6 +148,7 @@ Offset   Name             Access Reset           Description
 0x11C    TR_ACQ           RW     0x00010100      Acquisition length, zero-phase start enable
 0x120    TR_ZPS           RW     0x06030008      Zero-phase start windows
 0x124    TR_OFFSET        RW     0               Offset stream phase
+0x128    TR_GEAR          RW     0x00000400      End of the low-SNR gear
 0x130    EQ_TAP0..9       RW     see below       Equalizer taps, one a word
 0x158    EQ_CTRL          RW     0x00000D04      Main tap, step, freeze
 0x15C    TARGET_GAIN      RW     64              Gain of the PR4 and EPR4 targets
@@ -246,6 +247,7 @@ TR_ZPS        31:20   zps_spacing      Second window starts this many T after th
 TR_OFFSET     15:0    phase_offset     Signed offset stream phase, 65,536 is one T
 TR_OFFSET     17:16   offset_quarter   Offset stream at offset_quarter * T/4 when no average
                                        command sets it
+TR_GEAR       15:0    gear_end         T-sample from gate start at which the low-SNR gear ends
 EQ_TAPi       9:0     eq_taps[i]       Signed tap, 256 is 1.0. Reset 256 for tap 4, else 0
 EQ_CTRL       3:0     main_tap         Tap held fixed by LMS, 0 to 9
 EQ_CTRL       12:8    mu_shift         LMS step is 2^-mu_shift of one tap unit

@@ -321,8 +321,8 @@ constant instead, and its wider loop at 1.92 to 2.3 Gb/s let the jitter
 alone pass 0.03 T. D is clipped to a quarter sample and the integrator to 2^-9 + 2^-12
 (0.22 %) of nco_step. Acquisition gains apply while the T-sample index is
 below acq_len, tracking gains after. The switch is registered, so it follows
-the index one cycle late. At low SNR both gains are doubled up to T-sample 1024 (see Loop
-Slips).
+the index one cycle late. At low SNR both gains are doubled up to T-sample
+gear_end of TR_GEAR, 1024 at reset (see Loop Slips).
 
 ================================ ======
 Loop latency part                Cycles
@@ -751,9 +751,11 @@ fills while more than one lane in eight is wide. For EPR4 at the default
 target gain that is below about 15.5 dB. The score is held at zero while
 the loop does not track, during the zero-phase start and its twelve blank
 cycles. While the score is at 128 or more and the T-sample
-index is below 1024, the loop filter lowers kp and ki by one, and the gain
+index is below gear_end, the loop filter lowers kp and ki by one, and the gain
 switch follows a cycle late. An all-zero target never turns the gear on,
-and kp or ki of 0 is not lowered.
+and kp or ki of 0 is not lowered. The end of the gear is gear_end of the
+TR_GEAR register, taken with the other setup fields at the gate start, and a
+gear_end of 0 keeps the gear off.
 
 At 13 dB and 2.7 Gb/s the gear is on for 89 to 125 cycles per gate. It
 stays off in every gate of timing_loop, which prints the count for each
@@ -823,8 +825,7 @@ with +36.3 ps, and its MM paths with +144.9 ps.
 Slips remain at 10 dB, in about one gate in ten, and with drift errors of
 1e-3 T per T-sample at 13 dB or 7.5e-4 at 3.6 Gb/s and 12 dB. Near the
 threshold of about 15.5 dB the score wanders, and the gear may switch on and
-off within the first 1024 T-samples. The end of the gear is fixed in the
-design and has no register.
+off within the first 1024 T-samples.
 
 Synthesis
 ---------

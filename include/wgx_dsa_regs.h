@@ -29,6 +29,7 @@
 #define WGX_TR_ACQ                  0x11Cu
 #define WGX_TR_ZPS                  0x120u
 #define WGX_TR_OFFSET               0x124u
+#define WGX_TR_GEAR                 0x128u
 #define WGX_EQ_TAP(i)               (0x130u + 4u * (i))
 #define WGX_EQ_CTRL                 0x158u
 #define WGX_TARGET_GAIN             0x15Cu
@@ -151,6 +152,9 @@
 #define WGX_TR_OFFSET_PHASE_MASK           0xFFFFu
 #define WGX_TR_OFFSET_QUARTER_SHIFT        16
 #define WGX_TR_OFFSET_QUARTER_MASK         0x3u
+
+#define WGX_TR_GEAR_END_SHIFT              0
+#define WGX_TR_GEAR_END_MASK               0xFFFFu
 
 #define WGX_EQ_TAP_MASK                    0x3FFu
 

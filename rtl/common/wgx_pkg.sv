@@ -306,6 +306,7 @@ package wgx_pkg;
     logic                    zps_enable;
     logic signed [15:0]      phase_offset;
     logic [1:0]              offset_quarter;
+    logic [15:0]             gear_end;
     // equalizer
     tap_t [EQ_TAPS-1:0]      eq_taps;
     logic [EQ_TAP_IDX_W-1:0] main_tap;
@@ -477,6 +478,7 @@ package wgx_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_TR_ACQ = 12'h11C;
   localparam logic [AXIL_ADDR_W-1:0] REG_TR_ZPS = 12'h120;
   localparam logic [AXIL_ADDR_W-1:0] REG_TR_OFFSET = 12'h124;
+  localparam logic [AXIL_ADDR_W-1:0] REG_TR_GEAR = 12'h128;
   localparam logic [AXIL_ADDR_W-1:0] REG_EQ_TAP0 = 12'h130;
   localparam logic [AXIL_ADDR_W-1:0] REG_EQ_CTRL = 12'h158;
   localparam logic [AXIL_ADDR_W-1:0] REG_TARGET_GAIN = 12'h15C;

@@ -50,6 +50,7 @@ module wgx_csr_setup
     s.zps_start         = 12'd8;
     s.zps_len           = 8'd48;
     s.zps_spacing       = 12'd96;
+    s.gear_end          = 16'd1024;
     s.eq_taps[4]        = tap_t'(256);
     s.main_tap          = 4'd4;
     s.mu_shift          = 5'd13;
@@ -113,6 +114,7 @@ module wgx_csr_setup
         d[15:0]  = s.phase_offset;
         d[17:16] = s.offset_quarter;
       end
+      8'h28: d[15:0] = s.gear_end;
       8'h58: begin
         d[3:0]  = s.main_tap;
         d[12:8] = s.mu_shift;
@@ -160,7 +162,7 @@ module wgx_csr_setup
     hit = 1'b0;
     case (offset)
       8'h00, 8'h04, 8'h08, 8'h0C, 8'h10, 8'h14, 8'h18, 8'h1C, 8'h20, 8'h24,
-      8'h58, 8'h5C, 8'h70, 8'h74, 8'h78, 8'h80, 8'h84, 8'h88, 8'h8C, 8'h90,
+      8'h28, 8'h58, 8'h5C, 8'h70, 8'h74, 8'h78, 8'h80, 8'h84, 8'h88, 8'h8C, 8'h90,
       8'h94, 8'h98:
       hit = 1'b1;
       default: begin
@@ -211,6 +213,7 @@ module wgx_csr_setup
         n.phase_offset   = d[15:0];
         n.offset_quarter = d[17:16];
       end
+      8'h28: n.gear_end = d[15:0];
       8'h58: begin
         n.main_tap  = d[3:0];
         n.mu_shift  = d[12:8];

@@ -35,7 +35,6 @@ module wgx_timing
   localparam int OFFS_DROP = 14;
   localparam int BLANK = 12;
   localparam int BLANK_W = 4;
-  localparam int GEAR_END = 1024;
 
   // Periods of at least sqrt(2) samples double the proportional gain and
   // quadruple the integral gain. This holds the loop bandwidth per T-sample,
@@ -115,6 +114,7 @@ module wgx_timing
   logic                       average_r;
   logic        [         1:0] quarter_r;
   logic signed [        15:0] phase_offset_r;
+  logic        [        15:0] gear_end_r;
   tgt_t        [TGT_TAPS-1:0] target_r;
 
   always_ff @(posedge i_clk) begin
@@ -132,6 +132,7 @@ module wgx_timing
       average_r      <= 1'b0;
       quarter_r      <= '0;
       phase_offset_r <= '0;
+      gear_end_r     <= '0;
       target_r       <= '0;
     end else if (i_fe.start) begin
       step_r         <= i_ctx.setup.nco_step;
@@ -147,6 +148,7 @@ module wgx_timing
       average_r      <= i_ctx.average;
       quarter_r      <= i_ctx.setup.offset_quarter;
       phase_offset_r <= i_ctx.setup.phase_offset;
+      gear_end_r     <= i_ctx.setup.gear_end;
       target_r       <= i_ctx.target;
     end
   end
@@ -537,12 +539,12 @@ module wgx_timing
 
   // Low-SNR gear. Wrong decisions take up part of the timing error, which
   // at 12 to 13 dB halves the detector gain and with it the drift the loop
-  // can hold. Until T-sample GEAR_END both gains are doubled while the
+  // can hold. Until T-sample gear_end both gains are doubled while the
   // slicer reports noisy decisions, so that the drift error left by the
   // zero-phase start is taken up before the phase reaches the slip point.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) gear_r <= 1'b0;
-    else gear_r <= ted_noisy && nco_open && nco_index_next < INDEX_W'(GEAR_END);
+    else gear_r <= ted_noisy && nco_open && nco_index_next < INDEX_W'(gear_end_r);
   end
 
   // Both gains scale by 2^(LOOP_SHIFT + r) and 2^(LOOP_SHIFT + 2r) before

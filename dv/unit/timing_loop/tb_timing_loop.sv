@@ -725,6 +725,7 @@ module tb;
             ctx.setup.zps_spacing    = 12'(gates[i].zps_spacing);
             ctx.setup.offset_quarter = 2'(gates[i].quarter);
             ctx.setup.phase_offset   = 16'(gates[i].phase_offset);
+            ctx.setup.gear_end       = 16'd1024;
           end
         end
         line_index++;
