@@ -394,46 +394,83 @@ which leaves 0.012 T. The previous design removed the whole bias from
 T = 1.5 on and none below, which with the present sub-filters leaves up to
 0.025 T at 2.56 Gb/s.
 
-The NCO runs on its step through both windows, which give e1 and e2. The
-drift is nu = (e2 - e1) / zps_spacing, with the difference wrapped to
-+-0.5 T, formed with the reciprocal table. The previous design loaded e1 into
-the NCO when it was ready before the second window, and the harmonic bias of
-the two windows, taken at two unrelated phases, then entered the drift in
-full. Over the extrapolation to the check at 300 T, a bias difference of
-0.02 T becomes 0.04 T. With both windows on a free-running NCO the two phases
-differ only by the drift, and the bias nearly drops out of nu. The two
-changes together cleared the failing gate of the phase sweep at 2.56 Gb/s
-(see the measured figures).
+The NCO runs on its step through both windows, which give e1 and e2. With
+both windows on a free-running NCO the two sampling phases differ only by the
+drift, so the harmonic bias of the two windows nearly drops out of the
+drift. Loading e1 between the windows let the bias of two unrelated phases
+enter the drift in full, and over the extrapolation to 300 T a bias
+difference of 0.02 T became 0.04 T.
 
-The phase is loaded twice, early and exact. While the second angle is
-computed, the unit forms r = n1 / zps_spacing, where n1 counts T-samples from
-the centre of the second window to nine blocks after the block in which the
-second window completes, and from it 1 + r, -r e1 and both times the period.
-When e2 arrives, one multiply-add gives the extrapolated phase
-((1 + r) e2 - r e1) T in samples, and in the next cycle D takes it less its
-whole turns of T, so the early load moves the T-instants by at most T / 2.
-The count n1 is predicted from the NCO index and the size of the last block
-with samples. Until the exact load, a T-sample is therefore off by nu times
-its distance from that point, at most two blocks, plus nu times the error of
-the prediction, which cycles without samples cause.
+The zero-phase start computes the following, with T the period, P the
+period taken to 2^-10 samples and wrap() the wrap to +-0.5 T.
 
-The exact load comes four cycles after the early one. The integrator is
-preloaded with -nu * nco_step and, one cycle later, D takes -(e2 + nu * n) * T
-less the phase that the early load applied, wrapped to a magnitude of at most
-0.5 T. Here n counts T-samples from the centre of the second window to the
-cycle in which the new step takes effect. The count is estimated from the
-NCO index two blocks before the preload and the size of the last block with
-samples, so the drift is ready in the cycle of the preload. The two loads end
-at the phase of a single exact load. When the two wrap to different whole
-turns, the sum differs from it by one period taken to 2^-10 samples instead
-of one T, which is at most 0.001 T.
+.. code-block:: text
+
+   nu  = clip(wrap(e2 - e1) / zps_spacing, 2^-8)       drift, T per T-sample
+   r   = n1 / zps_spacing                               n1 predicted at the window's end
+   p1  = (1 + r) e2 - r e1                              early phase, T
+   k1  = round(p1)
+   D1  = -((1 + r) e2 P - r e1 P - k1 P)                early move of D, samples
+   I   = -nu * nco_step                                 preload of the integrator
+   x   = nu n + e2 - (p1 - k1)                          exact phase, T
+   k   = round(x)
+   D2  = -(nu nco_step n + e2 P + D1 - k P)             exact move of D, samples
+
+Here n counts T-samples from the centre of the second window to the cycle in
+which the new step takes effect, three blocks after the preload, and n1 to
+the middle of the blocks that only the early load corrects. Both counts are
+predicted from the NCO index and the mean size of the last four blocks with
+samples. A single block's size alternates at most rates (7 and 8 T-samples
+at 3.6 Gb/s), and the size of the last block put up to half a T-sample a
+block into the count. Cycles without samples among the predicted blocks
+still count as whole blocks. D1 moves the T-instants by at most T / 2, and
+D1 + D2 equals the single exact load -(e2 + nu n) T less whole turns of P.
+
+Every product is formed in two registered stages, the Booth rows and a
+carry-save tree in the first and a prefix adder in the second, and a state
+machine names the cycle in which each result is used. The drift and the
+preload both multiply the difference e2 - e1, the preload by recip * nco_step
+formed at the gate start, so the preload does not wait for nu. The exact
+load is formed twice, x in T for its whole turns k and D2 in samples, so no
+multiply follows the wrap. The drift term of D2 is the preload times n,
+because the step equals the period while the loop is off. The products of
+r, 1 + r and -r e1 with P run while the second angle is computed, from the
+cycle in which the window's roles flag its last T-sample. The table gives the
+cycle of each step, counted from the cycle in which e2 leaves the angle
+stage, and the cycles it costs against the previous design.
+
+===== ================================================= ===========
+Cycle Step                                              Added
+===== ================================================= ===========
+0     e2, early products in carry-save form             0
+1     e2 - e1, early products summed                    0
+2     early move D1, drift and preload products         1
+3     drift and preload products summed, n predicted    0
+4     shift by the spacing's leading zeros, preload I   0
+5     x and D2 in carry-save form                       0
+6     x and D2 summed, exact move D2                    1
+===== ================================================= ===========
+
+One cycle carries 7.5 T-samples at 3.6 Gb/s and 4 at 1.92 Gb/s, so each
+load lands one block later than before. The first checked group starts 276
+T-samples after the gate start (300 bits after the first preamble bit). The
+table gives the first T-sample that each load moves in the gates of
+timing_loop without cycles without samples, and the T-samples of the first
+checked group that still lie before the exact load.
+
+============ ============ ============ ==========================
+Rate         Early load   Exact load   Group T-samples before it
+============ ============ ============ ==========================
+1.92 Gb/s    200          216 to 217   0
+3.6 Gb/s     248          278          2
+============ ============ ============ ==========================
 
 The early load is skipped, and the exact load applies the whole phase, when
-e1 is not known three cycles after the second window completes, when r
-reaches 8, or when the extrapolated phase reaches 2.5 T in magnitude. The
-loop ignores the errors already in flight for twelve cycles after each load
-and then runs. zps_spacing must be at least zps_len, and zps_spacing times
-the largest frequency offset must stay below 0.5 T.
+e1 is not known by the first stage of the -r e1 product, when r reaches 8,
+or when the early phase reaches 2.5 T in magnitude. The loop ignores the
+errors already in flight for twelve cycles after each load and then runs.
+zps_spacing must be at least zps_len, and zps_spacing times the largest
+frequency offset must stay below 0.5 T.
 
 Register Values
 ===============
@@ -447,20 +484,12 @@ Register     Value        Fields
 TR_GAIN      0x10060E06   kp_acq 6, ki_acq 14, kp_trk 6, ki_trk 16
 TR_ACQ       0x00010100   acq_len 256, zps_enable 1
 TR_ZPS       0x06030008   zps_start 8, zps_len 48, zps_spacing 96
+TR_GEAR      0x00000400   gear_end 1024
 ============ ============ ==============================================
 
-The windows end at T-sample 152. The table gives the first T-sample that
-each load moves, counted from the gate start, as timing_loop prints it for
-its gates without cycles without samples. Both loads land before the first
-checked group at T-sample 276. Later or longer windows would land the exact
-load after it at 3.6 Gb/s.
-
-============ ============ ============
-Rate         Early load   Exact load
-============ ============ ============
-1.92 Gb/s    196          212 to 213
-3.6 Gb/s     241          270 to 271
-============ ============ ============
+The windows end at T-sample 152, and the loads land where the zero-phase
+start section gives. Later or longer windows would move the exact load
+further into the first checked group at 3.6 Gb/s.
 
 A gate whose preamble holds 256 bits after the gate start reaches its sync
 mark at T-sample 256. With the exact load alone, the first bits of the mark
@@ -540,10 +569,10 @@ readback at the target's sampling instants.
 ============ ======= =============== ===============
 Rate         Gates   Residual max    Gates failed
 ============ ======= =============== ===============
-1.92 Gb/s    12      0.023 T         0
-2.56 Gb/s    2       0.019 T         0
-3.0 Gb/s     3       0.022 T         0
-3.6 Gb/s     10      0.028 T         0
+1.92 Gb/s    12      0.027 T         0
+2.56 Gb/s    2       0.020 T         0
+3.0 Gb/s     3       0.019 T         0
+3.6 Gb/s     10      0.027 T         0
 ============ ======= =============== ===============
 
 ================= ========= ================================
@@ -552,7 +581,7 @@ Preamble gate     Target    Phase off the target's pattern
 3.6 Gb/s          EPR4      0.002 T
 3.0 Gb/s          EPR4      0.002 T
 1.92 Gb/s         PR4       0.015 T
-3.6 Gb/s          PR4       0.012 T
+3.6 Gb/s          PR4       0.013 T
 ================= ========= ================================
 
 The check starts with the T-samples that leave the NCO after the zero-phase
@@ -598,9 +627,9 @@ latency. A wider loop is worse. kp_acq 5 from the load to T-sample 512 put
 values.
 
 The windows must end by T-sample 152 at the reset values, because the
-arithmetic from the end of the second window to the exact load takes fifteen
-cycles (111 T at 3.6 Gb/s), and the exact load must land before the first
-checked group at T-sample 276. A functional copy of the unit, with the drift, load
+arithmetic from the end of the second window to the exact load takes sixteen
+cycles (119 T at 3.6 Gb/s), and the exact load must land at the start of the
+first checked group at T-sample 276. A functional copy of the unit, with the drift, load
 and preload arithmetic made combinational so that the load lands two cycles
 earlier, was run on the stimulus of timing_loop and on the two runs of the
 table below, 113 gates in all. It is not a design that meets 480 MHz, only a
@@ -832,28 +861,35 @@ Synthesis
 
 The unit was synthesized alone at the slow corner of ASAP7 with the port
 budgets on a virtual clock, at the default aim of 0.97 of the 480 MHz
-period (make synth). The netlist of the final sources misses the clock, as
-the table shows, although earlier runs of this design met it with +2.7 to
-+36.3 ps and each path of the table met in the runs made for it.
+period, with the command below. The netlist meets the clock, as the table
+shows.
+
+.. code-block:: sh
+
+   SYNTH_THREADS=3 tools/synth.sh wgx_timing rtl/timing/timing.f build/synth/wgx_timing
 
 ============================= ==========================================
 Figure                        Value
 ============================= ==========================================
-Worst slack                   -142.5 ps
-Worst path                    step_r to u_zps.preload_product_r
-Next paths                    -38.5 ps early load, -16.5 ps window sums,
-                              +14.7 ps D to the offset select, +19.0 ps
-                              sub-filter total, +35.6 ps integrator to
-                              the NCO step
-Cells                         93,102, of them 13,928 registers
+Worst slack                   +26.1 ps
+Worst path                    integ_r to integ_r (loop integrator)
+Next paths                    +70.8 ps target to the TED scale, +76.2 ps
+                              window sums, +84.4 ps early move into D,
+                              +94.0 ps sum pick into the angle stage
+Cells                         97,527, of them 14,749 registers
 ============================= ==========================================
 
-The early load of the zero-phase start adds two multiply-adds on the second
-error, one for its whole turns and one for the load in samples. The top bits
-of the error leave the angle stage from two registers of their own, one for
-each multiply, and the ratio multiply reads its own copy of the spacing
-reciprocal. With shared registers and wider operands these paths and the
-drift product missed by up to -34 ps.
+Every product of the zero-phase start now ends in a register of its own
+(see Zero-Phase Start), from the Booth multiply-add and prefix adder of the
+common library. Before that, the preload product had missed by -142.5 ps
+and the early load by -38.5 ps. Three paths into D and into the angle stage
+were closed in the runs of this change. The loads leave the zero-phase start
+as moves of D, so that the loop filter does not negate them behind the
+early wrap (-21.5 ps before). The angle stage picks the window sum with a
+register of its own instead of the decode of the complete flags (-32.1 ps
+before). One run between these two missed by -61.2 ps on block_start_r to
+the NCO's offset select, a path that this change does not touch and that
+met in the runs before and after it.
 
 Before these changes the netlist missed by -21.6 ps at 0.97, on the path
 from u_nco.o_base_hot through the select into the first Horner stage, and met

@@ -423,7 +423,7 @@ module wgx_timing
   // -------------------------------------------------------------------------
   logic                      zps_busy;
   logic                      zps_load;
-  logic signed [PHASE_W-1:0] zps_load_late;
+  logic signed [PHASE_W-1:0] zps_load_move;
   logic                      zps_preload;
   logic signed [ STEP_W-1:0] zps_preload_late;
 
@@ -450,7 +450,7 @@ module wgx_timing
       .i_target      (target_r),
       .o_busy        (zps_busy),
       .o_load        (zps_load),
-      .o_load_late   (zps_load_late),
+      .o_load_move   (zps_load_move),
       .o_preload     (zps_preload),
       .o_preload_late(zps_preload_late)
   );
@@ -580,7 +580,7 @@ module wgx_timing
 
   always_comb begin
     d_nxt = '0;
-    if (zps_load) d_nxt = -zps_load_late;
+    if (zps_load) d_nxt = zps_load_move;
     else if (lane_valid) begin
       if (prop_shifted > WIDE_W'(D_MAX)) d_nxt = D_MAX;
       else if (prop_shifted < -WIDE_W'(D_MAX)) d_nxt = -D_MAX;
