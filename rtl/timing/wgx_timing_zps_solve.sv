@@ -154,7 +154,7 @@ module wgx_timing_zps_solve
   logic signed [          STEP_W-1:0] preload_r;
   logic        [          SPAN_W-1:0] span_r;
   logic signed [           E2T_W-1:0] residual_t_r;
-  logic signed [             W_W-1:0] residual_error_r;
+  logic signed [               W_W:0] residual_error_r;
   logic        [            N1_W-1:0] n1_r;
   logic        [         RATIO_W-1:0] ratio_r;
   logic                               ratio_over_r;
@@ -325,7 +325,8 @@ module wgx_timing_zps_solve
   // The load is formed twice, in T for its whole turns and in samples for
   // its value, so that no multiply follows the wrap. In samples the drift
   // term is the preload times n, because the step still equals the period
-  // while the loop is off.
+  // while the loop is off. The phase in T keeps e2 less the early phase
+  // unwrapped, so that its turns agree with the value in samples.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       four_blocks_r <= '0;
@@ -549,7 +550,7 @@ module wgx_timing_zps_solve
       end
       if (early_step_r[1]) begin
         early_applied_r  <= early_go ? EARLY_LOAD_W'(early_wrapped) : '0;
-        residual_error_r <= second_error_r - (early_go ? early_error : W_W'(0));
+        residual_error_r <= (W_W + 1)'(second_error_r) - (early_go ? (W_W + 1)'(early_error) : '0);
       end
     end
   end
