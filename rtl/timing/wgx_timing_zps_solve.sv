@@ -43,12 +43,9 @@ module wgx_timing_zps_solve
   // -------------------------------------------------------------------------
   // Formats
   // -------------------------------------------------------------------------
-  // Errors are in T with 16 fraction bits, positive when the T-instants are
-  // late. The drift nu is in T per T-sample, 2^-32 before its trim to 2^-21.
-  // Counts are in half T-samples. The period P is taken to 2^-10 samples.
-  // The preload leaves as the lateness in step units, which the loop filter
-  // negates, and the loads leave already negated as moves of D, to keep an
-  // adder off the path into D.
+  // Errors are in T, positive for late T-instants, counts in half T-samples.
+  // The loads leave already negated as moves of D, which keeps an adder off
+  // the path into D. The preload leaves as a lateness in step units.
   localparam int NU_W = 25;
   localparam int NU_MAX = (1 << (NU_W - 1)) - 1;
   localparam int SP_RECIP_W = 12;
@@ -117,12 +114,10 @@ module wgx_timing_zps_solve
   localparam int TURNS_W = EARLY_PROD_W - EARLY_FRAC;
   localparam int WRAPPED_W = PHASE_W - (STEP_FRAC_W - EARLY_LOAD_FRAC);
 
-  // n1 runs from the second window's centre to the middle of the blocks
-  // that only the early load corrects, 13 blocks after the block whose
-  // roles flag the window's last T-sample. The ratio stages end in the
-  // cycle of the second error, and the first error must be known by the
-  // shift product's first stage.
-  localparam int EARLY_BLOCKS = 13;
+  // n1 runs to the middle of the blocks that only the early load corrects,
+  // 13 blocks after the roles flag the second window's last T-sample. The
+  // first error must be known by the shift product's first stage.
+  localparam int EARLY_HALF_BLOCKS = 26;
   localparam int HISTORY = 4;
   localparam int RATIO_STAGES = 8;
   localparam int FIRST_STAGE = 3;
@@ -164,7 +159,8 @@ module wgx_timing_zps_solve
   logic                               first_in_time_r;
   logic                               early_ready_r;
   logic        [                 1:0] early_step_r;
-  logic signed [    EARLY_LOAD_W-1:0] early_applied_r;
+  logic signed [        GAIN_T_W-1:0] ratio_t_r;
+  logic signed [       WRAPPED_W-1:0] early_move_r;
 
   logic signed [             P_W-1:0] period_signed;
   logic signed [       GAIN_FULL_W:0] gain_full;
@@ -173,7 +169,7 @@ module wgx_timing_zps_solve
   logic signed [           E2T_W-1:0] e2t_product;
   logic signed [       PHASE_X_W-1:0] x_product;
   logic signed [       PHASE_Y_W-1:0] y_product;
-  logic signed [      RATIO_PROD_W:0] ratio_product;
+  logic signed [    RATIO_PROD_W-1:0] ratio_product;
   logic signed [    SHIFT_PROD_W-1:0] shift_product;
   logic signed [     GAIN_PROD_W-1:0] gain_t_product;
   logic signed [       SHIFT_T_W-1:0] shift_t_product;
@@ -190,7 +186,10 @@ module wgx_timing_zps_solve
   logic signed [         TURNS_W-1:0] turns;
   logic signed [             W_W-1:0] early_error;
   logic                               early_go;
-  logic signed [       WRAPPED_W-1:0] early_wrapped;
+  logic signed [             W_W-1:0] difference;
+  logic        [                 1:0] wrap;
+  logic signed [    EARLY_PROD_W-1:0] round_addend;
+  logic signed [    EARLY_LOAD_W-1:0] load_addend;
   logic signed [PHASE_X_W-X_FRAC-1:0] x_turns;
   logic        [             K_W-1:0] x_pick;
   logic        [             K_W-1:0] turns_pick;
@@ -231,10 +230,8 @@ module wgx_timing_zps_solve
   // -------------------------------------------------------------------------
   // Sequence
   // -------------------------------------------------------------------------
-  // The NCO runs free over both windows, so the harmonic bias, which
-  // follows the sampling phase, is nearly the same in both and drops out of
-  // the drift. Every product stage runs each cycle on inputs that hold
-  // still, and the state names the cycle whose results are used.
+  // Every product stage runs each cycle on inputs that hold still, and the
+  // state names the cycle whose results are used.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       state_r          <= (i_rst_n && i_enable && i_length != '0) ? ZPS_MEASURE : ZPS_DONE;
@@ -253,8 +250,8 @@ module wgx_timing_zps_solve
               first_negative_r <= -W_W'(i_angle_error);
             end else begin
               second_error_r <= W_W'(i_angle_error);
-              difference_r   <= W_W'(i_angle_error) + first_negative_r;
-              state_r        <= ZPS_PRODUCT;
+              difference_r <= difference;
+              state_r <= ZPS_PRODUCT;
             end
           end
         end
@@ -272,9 +269,8 @@ module wgx_timing_zps_solve
   // -------------------------------------------------------------------------
   // Drift and preload
   // -------------------------------------------------------------------------
-  // Both products of the difference end in the cycle before the shift by
-  // the spacing's leading zeros. The preload multiplies the difference by
-  // recip * step, formed at the gate start, so that it does not wait on nu.
+  // The preload multiplies the difference by recip * step, formed at the
+  // gate start, so that it does not wait on nu.
   wgx_timing_zps_mac #(
       .A_W(W_W),
       .B_W(SP_RECIP_W + 1),
@@ -317,16 +313,12 @@ module wgx_timing_zps_solve
   // -------------------------------------------------------------------------
   // Exact load
   // -------------------------------------------------------------------------
-  // The phase runs to the cycle in which the new step takes effect, AHEAD
-  // blocks after the preload, from the index EARLY blocks before it. The
-  // blocks to come are counted at the mean size of the last four blocks
-  // with samples, because at most rates the size of a single block
-  // alternates and put up to half a T-sample a block into the count.
-  // The load is formed twice, in T for its whole turns and in samples for
-  // its value, so that no multiply follows the wrap. In samples the drift
-  // term is the preload times n, because the step still equals the period
-  // while the loop is off. The phase in T keeps e2 less the early phase
-  // unwrapped, so that its turns agree with the value in samples.
+  // Blocks to come are counted at the mean size of the last four blocks
+  // with samples, because the size of one block alternates at most rates.
+  // The load is formed in T for its whole turns and in samples for its
+  // value, so no multiply follows the wrap. Both keep e2 less the early
+  // phase unwrapped. The drift term in samples is the preload times n,
+  // because the step equals the period while the loop is off.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       four_blocks_r <= '0;
@@ -366,7 +358,7 @@ module wgx_timing_zps_solve
   );
 
   always_ff @(posedge i_clk) begin
-    residual_t_r <= e2t_product - (E2T_W'(early_applied_r) <<< (E2T_FRAC - EARLY_LOAD_FRAC));
+    residual_t_r <= e2t_product + (E2T_W'(early_move_r) <<< (E2T_FRAC - EARLY_LOAD_FRAC));
   end
 
   wgx_timing_zps_mac #(
@@ -405,15 +397,11 @@ module wgx_timing_zps_solve
   // -------------------------------------------------------------------------
   // Early phase load
   // -------------------------------------------------------------------------
-  // The phase n1 T-samples past the second window's centre is
-  // e2 + r (e2 - e1) = (1 + r) e2 - r e1. The gain 1 + r and the shift -r e1
-  // are formed, also times the period, before the second error arrives, so
-  // a single multiply-add gives the load in samples. Its whole turns are
-  // taken off as it leaves, so it moves the phase by at most half a T. The
-  // shift in T carries half a turn, so its sum with the gain product rounds
-  // to whole turns by truncation.
+  // The gain 1 + r and the shift -r e1 are formed, also times the period,
+  // before e2 arrives. The shift in T carries half a turn, so its sum with
+  // the gain product rounds to whole turns by truncation.
   assign early_half = HALF_W'({i_nco_index, 1'b0})
-                      + ((HALF_W'(EARLY_BLOCKS) * HALF_W'(four_blocks_r)) >> 1) + half_base_r;
+                      + ((HALF_W'(EARLY_HALF_BLOCKS) * HALF_W'(four_blocks_r)) >> 2) + half_base_r;
 
   always_ff @(posedge i_clk) begin
     if (i_ending) begin
@@ -426,7 +414,7 @@ module wgx_timing_zps_solve
   wgx_timing_zps_mac #(
       .A_W(N1_W + 1),
       .B_W(SP_RECIP_W + 1),
-      .P_W(RATIO_PROD_W + 1)
+      .P_W(RATIO_PROD_W)
   ) u_ratio (
       .i_clk    (i_clk),
       .i_a      ($signed({1'b0, n1_r})),
@@ -435,8 +423,7 @@ module wgx_timing_zps_solve
       .o_product(ratio_product)
   );
 
-  assign ratio_shifted = (RATIO_FULL_W'(ratio_product[RATIO_PROD_W-1:0]) << i_sp_lead)
-                         >> RATIO_DROP;
+  assign ratio_shifted = (RATIO_FULL_W'($unsigned(ratio_product)) << i_sp_lead) >> RATIO_DROP;
 
   always_ff @(posedge i_clk) begin
     ratio_over_r <= ratio_shifted > RATIO_FULL_W'(RATIO_MAX);
@@ -478,6 +465,10 @@ module wgx_timing_zps_solve
 
   assign gain_t = GAIN_T_W'(gain_t_product >>> (RATIO_FRAC + PERIOD_FRAC - GAIN_T_FRAC));
 
+  always_ff @(posedge i_clk) begin
+    ratio_t_r <= gain_t - (GAIN_T_W'(period_signed) <<< (GAIN_T_FRAC - PERIOD_FRAC));
+  end
+
   wgx_timing_zps_mac #(
       .A_W(LOAD_W),
       .B_W(P_W),
@@ -490,6 +481,25 @@ module wgx_timing_zps_solve
       .o_product(shift_t_product)
   );
 
+  // A wrap of e2 - e1 puts (1 + r) e2 - r e1 r turns off, taken back here
+  assign difference = W_W'(i_angle_error) + first_negative_r;
+  assign wrap = {
+    !i_angle_error[W_W-1] && !first_negative_r[W_W-1] && difference[W_W-1],
+    i_angle_error[W_W-1] && first_negative_r[W_W-1] && !difference[W_W-1]
+  };
+
+  always_comb begin
+    round_addend = shift_half_r;
+    load_addend  = EARLY_LOAD_W'(shift_t_product) <<< (EARLY_LOAD_FRAC - LOAD_W - PERIOD_FRAC);
+    if (wrap[1]) begin
+      round_addend -= EARLY_PROD_W'(ratio_r) <<< (EARLY_FRAC - RATIO_FRAC);
+      load_addend -= EARLY_LOAD_W'(ratio_t_r) <<< (EARLY_LOAD_FRAC - GAIN_T_FRAC);
+    end else if (wrap[0]) begin
+      round_addend += EARLY_PROD_W'(ratio_r) <<< (EARLY_FRAC - RATIO_FRAC);
+      load_addend += EARLY_LOAD_W'(ratio_t_r) <<< (EARLY_LOAD_FRAC - GAIN_T_FRAC);
+    end
+  end
+
   // Turns and load of the early phase, from the second error's top bits
   wgx_timing_zps_mac #(
       .A_W(HIGH_W),
@@ -499,7 +509,7 @@ module wgx_timing_zps_solve
       .i_clk    (i_clk),
       .i_a      (i_error_high),
       .i_b      (gain_r),
-      .i_addend (shift_half_r),
+      .i_addend (round_addend),
       .o_product(early_round)
   );
 
@@ -511,24 +521,19 @@ module wgx_timing_zps_solve
       .i_clk    (i_clk),
       .i_a      (i_error_high_dup),
       .i_b      (gain_t),
-      .i_addend (EARLY_LOAD_W'(shift_t_product) <<< (EARLY_LOAD_FRAC - LOAD_W - PERIOD_FRAC)),
+      .i_addend (load_addend),
       .o_product(early_load)
   );
 
-  // The early load needs the first error before the shift is formed, which
-  // a spacing of a block or two would not give, r below 8, and a phase
-  // within two and a half turns. The exact load then applies the whole
-  // phase alone.
+  // Without e1 in time, r below 8 and 2.5 turns, the exact load does all
   always_comb begin
-    turns       = TURNS_W'(early_round >>> EARLY_FRAC);
+    turns = TURNS_W'(early_round >>> EARLY_FRAC);
     early_error = W_W'(early_round >>> (EARLY_FRAC - W_W)) ^ {1'b1, (W_W - 1)'(0)};
-    early_go    = early_ready_r && turns <= TURNS_W'(K_MAX) && turns >= -TURNS_W'(K_MAX);
+    early_go = early_ready_r && turns <= TURNS_W'(K_MAX) && turns >= -TURNS_W'(K_MAX);
     if (turns > TURNS_W'(K_MAX) || turns < -TURNS_W'(K_MAX)) turns_pick = K_W'(K_MAX);
     else turns_pick = K_W'(turns + TURNS_W'(K_MAX));
-    early_wrapped = WRAPPED_W'(early_load - (EARLY_LOAD_W'(period_turn_r[turns_pick])
-                                             <<< (EARLY_LOAD_FRAC - PERIOD_FRAC)));
-    early_move = WRAPPED_W'((EARLY_LOAD_W'(period_turn_r[turns_pick]) <<< (EARLY_LOAD_FRAC - PERIOD_FRAC))
-                            - early_load);
+    early_move = WRAPPED_W'((EARLY_LOAD_W'(period_turn_r[turns_pick])
+                             <<< (EARLY_LOAD_FRAC - PERIOD_FRAC)) - early_load);
   end
 
   always_ff @(posedge i_clk) begin
@@ -537,7 +542,7 @@ module wgx_timing_zps_solve
       first_in_time_r  <= 1'b0;
       early_ready_r    <= 1'b0;
       early_step_r     <= '0;
-      early_applied_r  <= '0;
+      early_move_r     <= '0;
       residual_error_r <= '0;
     end else begin
       ratio_stage_r <= {ratio_stage_r[RATIO_STAGES-2:0], i_ending};
@@ -549,7 +554,7 @@ module wgx_timing_zps_solve
         early_ready_r <= 1'b1;
       end
       if (early_step_r[1]) begin
-        early_applied_r  <= early_go ? EARLY_LOAD_W'(early_wrapped) : '0;
+        early_move_r     <= early_go ? early_move : '0;
         residual_error_r <= (W_W + 1)'(second_error_r) - (early_go ? (W_W + 1)'(early_error) : '0);
       end
     end
@@ -574,12 +579,7 @@ module wgx_timing_zps_solve
 
   // Bits below the kept precision
   logic unused_bits;
-  assign unused_bits = ^{
-    gain_full[GAIN_FULL_W],
-    gain_full[GAIN_DROP-1:0],
-    x_product[X_FRAC-1:0],
-    ratio_product[RATIO_PROD_W]
-  };
+  assign unused_bits = ^{gain_full[GAIN_FULL_W], gain_full[GAIN_DROP-1:0], x_product[X_FRAC-1:0]};
 
   // -------------------------------------------------------------------------
   // Assertions
