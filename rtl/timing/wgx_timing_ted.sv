@@ -118,14 +118,18 @@ module wgx_timing_ted
   // Smallest nonzero tap magnitude of the target. Twice this is the level
   // spacing of PR4, EPR4 and the usual custom targets, and the scale of the
   // slicer error test below. A target without any keeps the largest value,
-  // so that no error counts as wide.
+  // so that no error counts as wide. The magnitudes take a stage of their
+  // own, because the negations and the chain of compares missed the clock.
+  logic [TGT_TAPS-1:0][TGT_W:0] magnitude_r;
+
   always_ff @(posedge i_clk) begin
     logic [TGT_W:0] smallest;
+    for (int t = 0; t < TGT_TAPS; t++) begin
+      magnitude_r[t] <= (TGT_W + 1)'(i_target[t] < 0 ? TGT_W'(-i_target[t]) : TGT_W'(i_target[t]));
+    end
     smallest = '1;
     for (int t = 0; t < TGT_TAPS; t++) begin
-      logic [TGT_W:0] magnitude;
-      magnitude = (TGT_W + 1)'(i_target[t] < 0 ? TGT_W'(-i_target[t]) : TGT_W'(i_target[t]));
-      if (magnitude != '0 && magnitude < smallest) smallest = magnitude;
+      if (magnitude_r[t] != '0 && magnitude_r[t] < smallest) smallest = magnitude_r[t];
     end
     scale_r <= smallest;
   end
