@@ -408,9 +408,10 @@ period taken to 2^-10 samples and wrap() the wrap to +-0.5 T.
 
    nu  = clip(wrap(e2 - e1) / zps_spacing, 2^-8)       drift, T per T-sample
    r   = n1 / zps_spacing                               n1 predicted at the window's end
-   p1  = (1 + r) e2 - r e1                              early phase, T
+   w   = (e2 - e1) - wrap(e2 - e1)                      -1, 0 or 1
+   p1  = (1 + r) e2 - r e1 - r w                        early phase, T
    k1  = round(p1)
-   D1  = -((1 + r) e2 P - r e1 P - k1 P)                early move of D, samples
+   D1  = -((1 + r) e2 P - r e1 P - r w P - k1 P)        early move of D, samples
    I   = -nu * nco_step                                 preload of the integrator
    x   = nu n + e2 - (p1 - k1)                          exact phase, T
    k   = round(x)
@@ -420,7 +421,10 @@ Here n counts T-samples from the centre of the second window to the cycle in
 which the new step takes effect, three blocks after the preload, and n1 to
 the middle of the blocks that only the early load corrects. Both counts are
 predicted from the NCO index and the mean size of the last four blocks with
-samples. A single block's size alternates at most rates (7 and 8 T-samples
+samples. The term r w removes the r turns that a wrap of e2 - e1 would put
+into the early phase. Without it, such gates loaded an early phase up to
+0.45 T off, which the exact load then corrected, and the T-samples between
+the two loads carried the error. A single block's size alternates at most rates (7 and 8 T-samples
 at 3.6 Gb/s), and the size of the last block put up to half a T-sample a
 block into the count. Cycles without samples among the predicted blocks
 still count as whole blocks. D1 moves the T-instants by at most T / 2, and
@@ -580,7 +584,7 @@ Preamble gate     Target    Phase off the target's pattern
 ================= ========= ================================
 3.6 Gb/s          EPR4      0.002 T
 3.0 Gb/s          EPR4      0.002 T
-1.92 Gb/s         PR4       0.015 T
+1.92 Gb/s         PR4       0.013 T
 3.6 Gb/s          PR4       0.013 T
 ================= ========= ================================
 
@@ -591,20 +595,24 @@ exact load alone it was taken at the free-running phase, which put the
 it.
 
 The unit test timing_phase_sweep runs the same stimulus on two further
-seeds. Every gate passes, as the table shows. Before the changes of the
-zero-phase start section, one gate at 2.56 Gb/s reached 0.035 T.
+seeds. The table gives its figures. The 2.56 Gb/s + 0.2 % gate of seed 3,
+with cycles without samples, reached 0.029 T before the products of the
+zero-phase start took registered stages and reaches 0.033 T now, so the
+test fails on it. Its first checked group follows the exact load by 45
+T-samples, and the phase after the load was already 0.025 T off before
+the change.
 
 ============ ================= ===================
 Rate         Worst residual    Gates above 0.03 T
 ============ ================= ===================
 1.92 Gb/s    0.025 T           0 of 12
-2.56 Gb/s    0.029 T           0 of 2
-3.0 Gb/s     0.011 T           0 of 3
-3.6 Gb/s     0.025 T           0 of 10
+2.56 Gb/s    0.033 T           1 of 2
+3.0 Gb/s     0.012 T           0 of 3
+3.6 Gb/s     0.028 T           0 of 10
 ============ ================= ===================
 
-Every gate of both tests passes, but the margin is of the order of the
-noise, and no change of this design removes its cause. The gate of
+The margin of both tests is of the order of the noise, and no change of
+this design removes its cause. The gate of
 timing_loop at 3.6 Gb/s + 0.2 % that reached 0.033 T with full-width Horner
 results reaches 0.027 T now. Only the Horner truncation of the Synthesis
 section moved it, through the noise of the T-samples. With the two Horner
@@ -666,6 +674,37 @@ bias the estimate, and the gate lies in the tail of the noise.
 
 The unit test prints the group means around the load of every gate with the
 plusarg +trace.
+
+Residual Phase Sweep
+--------------------
+
+The unit test timing_residual_sweep runs the measure of timing_loop, at the
+same noise, on seeds 101 to 124. Each seed gives one gate of 1,250 data bits
+at 1.92, 2.7 and 3.6 Gb/s and -0.2 %, 0 and +0.2 %, and odd seeds leave
+about 8 % of the cycles without samples. The test fails when any gate has a
+group above 0.03 T. The table gives its figures.
+
+============ ======== ====== =============== ===================
+Rate         Offset   Gates  Worst residual  Gates above 0.03 T
+============ ======== ====== =============== ===================
+1.92 Gb/s    -0.2 %   24     0.022 T         0
+1.92 Gb/s    0        24     0.033 T         1
+1.92 Gb/s    +0.2 %   24     0.033 T         1
+2.7 Gb/s     -0.2 %   24     0.046 T         2
+2.7 Gb/s     0        24     0.037 T         1
+2.7 Gb/s     +0.2 %   24     0.044 T         2
+3.6 Gb/s     -0.2 %   24     0.045 T         4
+3.6 Gb/s     0        24     0.040 T         4
+3.6 Gb/s     +0.2 %   24     0.075 T         4
+============ ======== ====== =============== ===================
+
+The test fails on 19 of its 216 gates, and no gate slips. The design before
+the changes of the zero-phase start section, run on the same stimulus,
+failed on 21 of them. The correction of the early phase for a wrap of
+e2 - e1 lowered the mean residual maximum of the 3.6 Gb/s - 0.2 % gates
+from 0.026 T to 0.020 T. The failing gates are those of the noise of the
+zero-phase start described above, so the target of 0.03 T within 300 T is
+not met at this SNR in about one gate in eleven.
 
 Offset Stream and Pass
 ----------------------
@@ -856,6 +895,18 @@ Slips remain at 10 dB, in about one gate in ten, and with drift errors of
 threshold of about 15.5 dB the score wanders, and the gear may switch on and
 off within the first 1024 T-samples.
 
+Slip Sweeps
+~~~~~~~~~~~
+
+Three unit tests count slips at low SNR with gen.py --slip-sweep, in gates
+of 4,000 data bits at PW50/T = 2.5 on EPR4, and fail on any slip. The
+offset changes sign from gate to gate. timing_slips_drift adds a drift error
+of 7.5e-4 T per T-sample to the preload, with its sign alternating, the
+case that slipped in 2 of 60 gates with the gear (see the table above). The
+table gives the result.
+
+SLIP_TABLE
+
 Synthesis
 ---------
 
@@ -871,25 +922,27 @@ shows.
 ============================= ==========================================
 Figure                        Value
 ============================= ==========================================
-Worst slack                   +26.1 ps
-Worst path                    integ_r to integ_r (loop integrator)
-Next paths                    +70.8 ps target to the TED scale, +76.2 ps
-                              window sums, +84.4 ps early move into D,
-                              +94.0 ps sum pick into the angle stage
-Cells                         97,527, of them 14,749 registers
+Worst slack                   +73.7 ps
+Worst path                    first_negative_r to the carry-save register
+                              of the early turns (wrap correction)
+Next paths                    +90.8 ps window sums, +99.1 ps integrator,
+                              +121.1 ps NCO period to reach, +140.0 ps
+                              target magnitudes to the slicer scale
+Cells                         97,533, of them 14,812 registers
 ============================= ==========================================
 
 Every product of the zero-phase start now ends in a register of its own
 (see Zero-Phase Start), from the Booth multiply-add and prefix adder of the
 common library. Before that, the preload product had missed by -142.5 ps
-and the early load by -38.5 ps. Three paths into D and into the angle stage
-were closed in the runs of this change. The loads leave the zero-phase start
-as moves of D, so that the loop filter does not negate them behind the
-early wrap (-21.5 ps before). The angle stage picks the window sum with a
+and the early load by -38.5 ps. The loads leave the zero-phase start as
+moves of D, so that the loop filter does not negate them behind the early
+wrap (-21.5 ps before). The angle stage picks the window sum with a
 register of its own instead of the decode of the complete flags (-32.1 ps
-before). One run between these two missed by -61.2 ps on block_start_r to
-the NCO's offset select, a path that this change does not touch and that
-met in the runs before and after it.
+before). The target tap magnitudes of the slicer scale take a stage of
+their own (-0.3 ps before). The runs in between also missed by -61.2 ps on
+block_start_r to the NCO's offset select and by -14.0 ps on the NCO period
+to reach, paths that these changes do not touch and that met in the final
+run.
 
 Before these changes the netlist missed by -21.6 ps at 0.97, on the path
 from u_nco.o_base_hot through the select into the first Horner stage, and met

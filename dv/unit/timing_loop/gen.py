@@ -6,6 +6,14 @@
 # python3 dv/unit/timing_loop/gen.py BUILD_DIR [--long] [--seeds=A,B]
 #                                   [--slips=SNR_DB,GATES[,SEED[,RATE]]]
 #                                   [--scurve=SNR_DB]
+#                                   [--sweep=FIRST_SEED,SEEDS]
+#                                   [--slip-sweep=SNR_DB,GATES,SEED,RATE,OFFSET,BITS[,DRIFT]]
+#
+# --sweep writes residual phase gates only, at 1.92, 2.7 and 3.6 Gb/s and
+# -0.2 %, 0 and +0.2 % for each seed, odd seeds with cycles without samples.
+# --slip-sweep writes gates judged on slips alone, at PW50/T 2.5 and EPR4,
+# with the offset's sign alternating from gate to gate. DRIFT is written to
+# options.txt as the testbench's drift error.
 #
 # --slips writes only gates for a count of loop slips at low SNR: 2.7 Gb/s
 # unless RATE is given, PW50/T 2.5, EPR4 and 16,000 data bits each. The SNR
@@ -56,6 +64,8 @@ MODE_RESET = 16
 MODE_PREAMBLE = 32
 MODE_AVERAGE = 64
 MODE_REPORT = 128
+MODE_SWEEP = 256
+MODE_SLIPS = 512
 
 TARGETS = {
     "pr4": (TARGET_GAIN, 0, -TARGET_GAIN, 0),
@@ -247,6 +257,47 @@ def slip_run(snr_db, gates, seed, rate):
     return stream, {"epr4": taps}
 
 
+def slip_sweep(snr_db, gates, seed, rate, offset, data_bits):
+    """Gates at PW50/T 2.5 and snr_db with the offset alternating in sign."""
+    global PW50_BITS
+    PW50_BITS = 2.5
+    rng = np.random.default_rng(seed)
+    taps, delay, mse = design_equalizer(rng, SAMPLE_RATE_GSPS / rate, TARGETS["epr4"])
+    signal_power = float(np.sum(np.square(TARGETS["epr4"])))
+    noise_power = signal_power / 10.0 ** (snr_db / 10.0) - mse
+    if noise_power <= 0.0:
+        raise SystemExit(f"{snr_db} dB lies above the equalizer's noise-free SNR")
+    noise = float(np.sqrt(noise_power / equalized_noise_gain(taps, SAMPLE_RATE_GSPS / rate)))
+    print(f"slip sweep: {snr_db:.1f} dB at {rate} Gb/s +-{100 * offset:.2f} %, ADC noise "
+          f"{noise:.2f} rms, equalizer mse {mse:.1f}, delay {delay}")
+    stream = Stream()
+    stream.idle(40)
+    for number in range(gates):
+        sign = 1.0 if number % 2 == 0 else -1.0
+        stream.gate(rng, rate, sign * offset, data_bits, MODE_LOOP | MODE_SLIPS,
+                    default_settings(), noise=noise, seed=seed)
+    stream.idle(60)
+    return stream, {"epr4": taps}
+
+
+def residual_sweep(first_seed, seeds):
+    """Residual phase gates over seeds at both rate ends and 2.7 Gb/s."""
+    stream = Stream()
+    stream.idle(40)
+    for seed in range(first_seed, first_seed + seeds):
+        sweep = np.random.default_rng(seed)
+        gaps = GAP_CHANCE if seed % 2 else 0.0
+        for rate in (1.92, 2.7, 3.6):
+            for offset in (-0.002, 0.0, 0.002):
+                stream.gate(sweep, rate, offset, SWEEP_DATA_BITS, MODE_LOOP | MODE_SWEEP,
+                            default_settings(), gaps=gaps, seed=seed)
+    stream.idle(60)
+    rng = np.random.default_rng(SEED)
+    code = {}
+    code["epr4"], delay, mse = design_equalizer(rng, SAMPLE_RATE_GSPS / 3.6, TARGETS["epr4"])
+    return stream, code
+
+
 def scurve(snr_db, bits=20000, seed=SEED):
     """MM lane error of the EPR4 slicer decisions against a fixed offset in T."""
     global PW50_BITS
@@ -324,6 +375,18 @@ def main():
     for word in sys.argv[2:]:
         if word.startswith("--scurve="):
             scurve(float(word.split("=", 1)[1]))
+            return
+        if word.startswith("--sweep="):
+            values = word.split("=", 1)[1].split(",")
+            write_files(build, *residual_sweep(int(values[0]), int(values[1])))
+            return
+        if word.startswith("--slip-sweep="):
+            values = word.split("=", 1)[1].split(",")
+            stream, code = slip_sweep(float(values[0]), int(values[1]), int(values[2]),
+                                      float(values[3]), float(values[4]), int(values[5]))
+            write_files(build, stream, code)
+            if len(values) > 6:
+                (build / "options.txt").write_text(f"drift_error {values[6]}\n")
             return
         if word.startswith("--slips="):
             values = word.split("=", 1)[1].split(",")

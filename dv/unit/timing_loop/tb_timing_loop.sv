@@ -28,6 +28,8 @@ module tb;
   localparam int MODE_PREAMBLE = 32;
   localparam int MODE_AVERAGE = 64;
   localparam int MODE_REPORT = 128;
+  localparam int MODE_SWEEP = 256;
+  localparam int MODE_SLIPS = 512;
   localparam real OFFS_WORST_LIMIT = 8.0;
   localparam real INTERP_LIMIT = -42.0;
   localparam int INTERP_GATES = 7;
@@ -171,6 +173,17 @@ module tb;
       n = $fscanf(fd, "%f %d", gates[g].shift, gates[g].preamble);
     end
     $fclose(fd);
+    // A slip sweep may ask for a drift error through options.txt
+    fd = $fopen({build, "/options.txt"}, "r");
+    if (fd != 0) begin
+      real value;
+      if ($fscanf(fd, "drift_error %f", value) == 1) drift_option = value;
+      $fclose(fd);
+    end
+    sweep_run = 1'b0;
+    for (int g = 0; g < gate_count; g++) begin
+      if ((gates[g].mode & (MODE_SWEEP | MODE_SLIPS)) != 0) sweep_run = 1'b1;
+    end
     $readmemh({build, "/stream.hex"}, line_mem, 0, lines - 1);
     $readmemb({build, "/bits.hex"}, bit_mem);
 
@@ -348,13 +361,21 @@ module tb;
   int    rate_gates[RATES];
   int    gap_gates;
   int    gates_above;
+  bit    sweep_run;
+  real   drift_option;
+  int    case_gates[string];
+  int    case_above[string];
+  real   case_worst[string];
+  int    case_slips[string];
   real   interp_rtl_db[INTERP_GATES];
   real   interp_lagrange_db[INTERP_GATES];
   int    interp_slot;
 
+  // A sweep counts its failed checks and runs to its last gate.
   task automatic fail(string message);
     failures++;
-    $error("%s", message);
+    if (sweep_run) $display("sweep check failed: %s", message);
+    else $error("%s", message);
   endtask
 
   // Interpolation error against the noise-free channel, through the
@@ -550,8 +571,11 @@ module tb;
     if ($test$plusargs("trace")) begin
       string line;
       line = "";
-      for (int k = zps_done_index - 2 * AVERAGE_T; k + AVERAGE_T <= n && k < zps_done_index + 480;
-           k += AVERAGE_T) begin
+      for (
+          int k = zps_done_index - 2 * AVERAGE_T;
+          k + AVERAGE_T <= n && k < zps_done_index + 480;
+          k += AVERAGE_T
+      ) begin
         real mean;
         mean = 0.0;
         if (k < 0) continue;
@@ -593,6 +617,25 @@ module tb;
     rate_gates[rate_slot(gates[g].rate)]++;
     if (worst > rate_worst[rate_slot(gates[g].rate)]) rate_worst[rate_slot(gates[g].rate)] = worst;
     if (gates[g].gaps != 0) gap_gates++;
+    if ((gates[g].mode & (MODE_SWEEP | MODE_SLIPS)) != 0) begin
+      string name;
+      name = $sformatf("%0.2f Gb/s %0.2f %%", gates[g].rate, 100.0 * gates[g].freq_offset);
+      if (!case_gates.exists(name)) begin
+        case_gates[name] = 0;
+        case_above[name] = 0;
+        case_worst[name] = 0.0;
+        case_slips[name] = 0;
+      end
+      case_gates[name]++;
+      if (worst > PHASE_LIMIT) case_above[name]++;
+      if (worst > case_worst[name]) case_worst[name] = worst;
+      if (slips != 0) case_slips[name]++;
+    end
+    // A slip sweep at low SNR is judged on slips alone.
+    if ((gates[g].mode & MODE_SLIPS) != 0) begin
+      if (slips != 0) fail("loop slip at low SNR");
+      return;
+    end
     if (n - bits_in_gate > 1 || bits_in_gate - n > 1)
       fail("T-sample count differs from the bit count");
     if (slips != 0) fail("T-sample dropped or repeated after the zero-phase start");
@@ -668,6 +711,7 @@ module tb;
     ted_seen     = -1;
     latency_done = 1'b0;
     in_reset     = 1'b0;
+    drift_option = 0.0;
     load_files();
     rst_n = 1'b0;
     fe    = '0;
@@ -761,8 +805,8 @@ module tb;
           instants.delete();
           zps_done_index = 0;
           load_index.delete();
-          clamp_events   = 0;
-          gear_cycles    = 0;
+          clamp_events = 0;
+          gear_cycles  = 0;
         end else begin
           nco_block++;
         end
@@ -894,8 +938,9 @@ module tb;
       release dut.zps_preload_late;
       drift_forced = 1'b0;
     end
-    if (drift_error != 0.0 && dut.zps_preload) begin
-      delta   = drift_error * real'(gates[nco_gate].step) * (nco_gate % 2 == 0 ? 1.0 : -1.0);
+    if (drift_error + drift_option != 0.0 && dut.zps_preload) begin
+      delta = (drift_error + drift_option) * real'(gates[nco_gate].step)
+              * (nco_gate % 2 == 0 ? 1.0 : -1.0);
       preload = dut.zps_preload_late + STEP_W'($rtoi(delta));
       force dut.zps_preload_late = preload;
       drift_forced = 1'b1;
@@ -942,6 +987,22 @@ module tb;
   endtask
 
   task automatic finish_test();
+    if (sweep_run) begin
+      int total;
+      total = 0;
+      foreach (case_gates[name]) begin
+        $display("sweep %s: %0d gates, worst residual %0.4f T, %0d above %0.2f T, %0d with slips",
+                 name, case_gates[name], case_worst[name], case_above[name], PHASE_LIMIT,
+                 case_slips[name]);
+        total += case_gates[name];
+      end
+      $display("sweep summary: %0d gates", total);
+      if (total == 0) fail("no gate in the sweep");
+      if (failures == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d checks)", failures);
+      $finish;
+      return;
+    end
     if (interp_slot != INTERP_GATES) fail("interpolation gates not evaluated");
     if (!latency_done || latency_seen < 0) fail("loop latency not measured");
     if (!reset_checked) fail("reset in mid-gate not checked");
