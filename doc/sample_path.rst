@@ -902,10 +902,22 @@ Three unit tests count slips at low SNR with gen.py --slip-sweep, in gates
 of 4,000 data bits at PW50/T = 2.5 on EPR4, and fail on any slip. The
 offset changes sign from gate to gate. timing_slips_drift adds a drift error
 of 7.5e-4 T per T-sample to the preload, with its sign alternating, the
-case that slipped in 2 of 60 gates with the gear (see the table above). The
-table gives the result.
+case that slipped in 2 of 60 gates of 16,000 bits with the gear (see the
+table above). The table gives the result.
 
-SLIP_TABLE
+================================== ===== ================ ===========
+Test                               Gates Offset           Slips
+================================== ===== ================ ===========
+timing_slips_low, 1.92 Gb/s, 12 dB 50    +-0.2 %          0
+timing_slips_high, 3.6 Gb/s, 12 dB 50    +-0.2 %          1 gate
+timing_slips_drift, 2.7 Gb/s,      60    0                0
+13 dB, drift error 7.5e-4
+================================== ===== ================ ===========
+
+The slipping gate of timing_slips_high (seed 32, -0.2 %) slips five times
+and reaches 0.49 T near T-sample 850. Its cause was not traced, so
+timing_slips_high fails. The gates are a quarter of the length of the slip
+runs above, so slips after about T-sample 4,300 are not counted.
 
 Synthesis
 ---------
