@@ -934,13 +934,14 @@ shows.
 ============================= ==========================================
 Figure                        Value
 ============================= ==========================================
-Worst slack                   +73.7 ps
-Worst path                    first_negative_r to the carry-save register
-                              of the early turns (wrap correction)
-Next paths                    +90.8 ps window sums, +99.1 ps integrator,
-                              +121.1 ps NCO period to reach, +140.0 ps
-                              target magnitudes to the slicer scale
-Cells                         97,533, of them 14,812 registers
+Worst slack                   +45.4 ps
+Worst path                    integ_r to integ_r (loop integrator)
+Next paths                    +51.8 ps sub-filter total, +67.3 ps window
+                              sums, +73.6 ps first_negative_r to the
+                              carry-save register of the early turns
+                              (wrap correction), +82.8 ps first Horner
+                              stage
+Cells                         98,703, of them 14,492 registers
 ============================= ==========================================
 
 Every product of the zero-phase start now ends in a register of its own
@@ -954,7 +955,8 @@ before). The target tap magnitudes of the slicer scale take a stage of
 their own (-0.3 ps before). The runs in between also missed by -61.2 ps on
 block_start_r to the NCO's offset select and by -14.0 ps on the NCO period
 to reach, paths that these changes do not touch and that met in the final
-run.
+run. The final run took the present NCO, sub-filter and Horner sources of
+the common arithmetic library.
 
 Before these changes the netlist missed by -21.6 ps at 0.97, on the path
 from u_nco.o_base_hot through the select into the first Horner stage, and met
