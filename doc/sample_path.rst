@@ -321,8 +321,8 @@ constant instead, and its wider loop at 1.92 to 2.3 Gb/s let the jitter
 alone pass 0.03 T. D is clipped to a quarter sample and the integrator to 2^-9 + 2^-12
 (0.22 %) of nco_step. Acquisition gains apply while the T-sample index is
 below acq_len, tracking gains after. The switch is registered, so it follows
-the index one cycle late. At low SNR both gains are doubled up to T-sample 1024 (see Loop
-Slips).
+the index one cycle late. At low SNR both gains are doubled up to T-sample
+gear_end of TR_GEAR, 1024 at reset (see Loop Slips).
 
 ================================ ======
 Loop latency part                Cycles
@@ -394,46 +394,87 @@ which leaves 0.012 T. The previous design removed the whole bias from
 T = 1.5 on and none below, which with the present sub-filters leaves up to
 0.025 T at 2.56 Gb/s.
 
-The NCO runs on its step through both windows, which give e1 and e2. The
-drift is nu = (e2 - e1) / zps_spacing, with the difference wrapped to
-+-0.5 T, formed with the reciprocal table. The previous design loaded e1 into
-the NCO when it was ready before the second window, and the harmonic bias of
-the two windows, taken at two unrelated phases, then entered the drift in
-full. Over the extrapolation to the check at 300 T, a bias difference of
-0.02 T becomes 0.04 T. With both windows on a free-running NCO the two phases
-differ only by the drift, and the bias nearly drops out of nu. The two
-changes together cleared the failing gate of the phase sweep at 2.56 Gb/s
-(see the measured figures).
+The NCO runs on its step through both windows, which give e1 and e2. With
+both windows on a free-running NCO the two sampling phases differ only by the
+drift, so the harmonic bias of the two windows nearly drops out of the
+drift. Loading e1 between the windows let the bias of two unrelated phases
+enter the drift in full, and over the extrapolation to 300 T a bias
+difference of 0.02 T became 0.04 T.
 
-The phase is loaded twice, early and exact. While the second angle is
-computed, the unit forms r = n1 / zps_spacing, where n1 counts T-samples from
-the centre of the second window to nine blocks after the block in which the
-second window completes, and from it 1 + r, -r e1 and both times the period.
-When e2 arrives, one multiply-add gives the extrapolated phase
-((1 + r) e2 - r e1) T in samples, and in the next cycle D takes it less its
-whole turns of T, so the early load moves the T-instants by at most T / 2.
-The count n1 is predicted from the NCO index and the size of the last block
-with samples. Until the exact load, a T-sample is therefore off by nu times
-its distance from that point, at most two blocks, plus nu times the error of
-the prediction, which cycles without samples cause.
+The zero-phase start computes the following, with T the period, P the
+period taken to 2^-10 samples and wrap() the wrap to +-0.5 T.
 
-The exact load comes four cycles after the early one. The integrator is
-preloaded with -nu * nco_step and, one cycle later, D takes -(e2 + nu * n) * T
-less the phase that the early load applied, wrapped to a magnitude of at most
-0.5 T. Here n counts T-samples from the centre of the second window to the
-cycle in which the new step takes effect. The count is estimated from the
-NCO index two blocks before the preload and the size of the last block with
-samples, so the drift is ready in the cycle of the preload. The two loads end
-at the phase of a single exact load. When the two wrap to different whole
-turns, the sum differs from it by one period taken to 2^-10 samples instead
-of one T, which is at most 0.001 T.
+.. code-block:: text
+
+   nu  = clip(wrap(e2 - e1) / zps_spacing, 2^-8)       drift, T per T-sample
+   r   = n1 / zps_spacing                               n1 predicted at the window's end
+   w   = (e2 - e1) - wrap(e2 - e1)                      -1, 0 or 1
+   p1  = (1 + r) e2 - r e1 - r w                        early phase, T
+   k1  = round(p1)
+   D1  = -((1 + r) e2 P - r e1 P - r w P - k1 P)        early move of D, samples
+   I   = -nu * nco_step                                 preload of the integrator
+   x   = nu n + e2 - (p1 - k1)                          exact phase, T
+   k   = round(x)
+   D2  = -(nu nco_step n + e2 P + D1 - k P)             exact move of D, samples
+
+Here n counts T-samples from the centre of the second window to the cycle in
+which the new step takes effect, three blocks after the preload, and n1 to
+the middle of the blocks that only the early load corrects. Both counts are
+predicted from the NCO index and the mean size of the last four blocks with
+samples. The term r w removes the r turns that a wrap of e2 - e1 would put
+into the early phase. Without it, such gates loaded an early phase up to
+0.45 T off, which the exact load then corrected, and the T-samples between
+the two loads carried the error. A single block's size alternates at most rates (7 and 8 T-samples
+at 3.6 Gb/s), and the size of the last block put up to half a T-sample a
+block into the count. Cycles without samples among the predicted blocks
+still count as whole blocks. D1 moves the T-instants by at most T / 2, and
+D1 + D2 equals the single exact load -(e2 + nu n) T less whole turns of P.
+
+Every product is formed in two registered stages, the Booth rows and a
+carry-save tree in the first and a prefix adder in the second, and a state
+machine names the cycle in which each result is used. The drift and the
+preload both multiply the difference e2 - e1, the preload by recip * nco_step
+formed at the gate start, so the preload does not wait for nu. The exact
+load is formed twice, x in T for its whole turns k and D2 in samples, so no
+multiply follows the wrap. The drift term of D2 is the preload times n,
+because the step equals the period while the loop is off. The products of
+r, 1 + r and -r e1 with P run while the second angle is computed, from the
+cycle in which the window's roles flag its last T-sample. The table gives the
+cycle of each step, counted from the cycle in which e2 leaves the angle
+stage, and the cycles it costs against the previous design.
+
+===== ================================================= ===========
+Cycle Step                                              Added
+===== ================================================= ===========
+0     e2, early products in carry-save form             0
+1     e2 - e1, early products summed                    0
+2     early move D1, drift and preload products         1
+3     drift and preload products summed, n predicted    0
+4     shift by the spacing's leading zeros, preload I   0
+5     x and D2 in carry-save form                       0
+6     x and D2 summed, exact move D2                    1
+===== ================================================= ===========
+
+One cycle carries 7.5 T-samples at 3.6 Gb/s and 4 at 1.92 Gb/s, so each
+load lands one block later than before. The first checked group starts 276
+T-samples after the gate start (300 bits after the first preamble bit). The
+table gives the first T-sample that each load moves in the gates of
+timing_loop without cycles without samples, and the T-samples of the first
+checked group that still lie before the exact load.
+
+============ ============ ============ ==========================
+Rate         Early load   Exact load   Group T-samples before it
+============ ============ ============ ==========================
+1.92 Gb/s    200          216 to 217   0
+3.6 Gb/s     248          278          2
+============ ============ ============ ==========================
 
 The early load is skipped, and the exact load applies the whole phase, when
-e1 is not known three cycles after the second window completes, when r
-reaches 8, or when the extrapolated phase reaches 2.5 T in magnitude. The
-loop ignores the errors already in flight for twelve cycles after each load
-and then runs. zps_spacing must be at least zps_len, and zps_spacing times
-the largest frequency offset must stay below 0.5 T.
+e1 is not known by the first stage of the -r e1 product, when r reaches 8,
+or when the early phase reaches 2.5 T in magnitude. The loop ignores the
+errors already in flight for twelve cycles after each load and then runs.
+zps_spacing must be at least zps_len, and zps_spacing times the largest
+frequency offset must stay below 0.5 T.
 
 Register Values
 ===============
@@ -447,20 +488,12 @@ Register     Value        Fields
 TR_GAIN      0x10060E06   kp_acq 6, ki_acq 14, kp_trk 6, ki_trk 16
 TR_ACQ       0x00010100   acq_len 256, zps_enable 1
 TR_ZPS       0x06030008   zps_start 8, zps_len 48, zps_spacing 96
+TR_GEAR      0x00000400   gear_end 1024
 ============ ============ ==============================================
 
-The windows end at T-sample 152. The table gives the first T-sample that
-each load moves, counted from the gate start, as timing_loop prints it for
-its gates without cycles without samples. Both loads land before the first
-checked group at T-sample 276. Later or longer windows would land the exact
-load after it at 3.6 Gb/s.
-
-============ ============ ============
-Rate         Early load   Exact load
-============ ============ ============
-1.92 Gb/s    196          212 to 213
-3.6 Gb/s     241          270 to 271
-============ ============ ============
+The windows end at T-sample 152, and the loads land where the zero-phase
+start section gives. Later or longer windows would move the exact load
+further into the first checked group at 3.6 Gb/s.
 
 A gate whose preamble holds 256 bits after the gate start reaches its sync
 mark at T-sample 256. With the exact load alone, the first bits of the mark
@@ -540,10 +573,10 @@ readback at the target's sampling instants.
 ============ ======= =============== ===============
 Rate         Gates   Residual max    Gates failed
 ============ ======= =============== ===============
-1.92 Gb/s    12      0.023 T         0
-2.56 Gb/s    2       0.019 T         0
-3.0 Gb/s     3       0.022 T         0
-3.6 Gb/s     10      0.028 T         0
+1.92 Gb/s    12      0.027 T         0
+2.56 Gb/s    2       0.020 T         0
+3.0 Gb/s     3       0.019 T         0
+3.6 Gb/s     10      0.027 T         0
 ============ ======= =============== ===============
 
 ================= ========= ================================
@@ -551,8 +584,8 @@ Preamble gate     Target    Phase off the target's pattern
 ================= ========= ================================
 3.6 Gb/s          EPR4      0.002 T
 3.0 Gb/s          EPR4      0.002 T
-1.92 Gb/s         PR4       0.015 T
-3.6 Gb/s          PR4       0.012 T
+1.92 Gb/s         PR4       0.013 T
+3.6 Gb/s          PR4       0.013 T
 ================= ========= ================================
 
 The check starts with the T-samples that leave the NCO after the zero-phase
@@ -562,20 +595,24 @@ exact load alone it was taken at the free-running phase, which put the
 it.
 
 The unit test timing_phase_sweep runs the same stimulus on two further
-seeds. Every gate passes, as the table shows. Before the changes of the
-zero-phase start section, one gate at 2.56 Gb/s reached 0.035 T.
+seeds. The table gives its figures. The 2.56 Gb/s + 0.2 % gate of seed 3,
+with cycles without samples, reached 0.029 T before the products of the
+zero-phase start took registered stages and reaches 0.033 T now, so the
+test fails on it. Its first checked group follows the exact load by 45
+T-samples, and the phase after the load was already 0.025 T off before
+the change.
 
 ============ ================= ===================
 Rate         Worst residual    Gates above 0.03 T
 ============ ================= ===================
 1.92 Gb/s    0.025 T           0 of 12
-2.56 Gb/s    0.029 T           0 of 2
-3.0 Gb/s     0.011 T           0 of 3
-3.6 Gb/s     0.025 T           0 of 10
+2.56 Gb/s    0.033 T           1 of 2
+3.0 Gb/s     0.012 T           0 of 3
+3.6 Gb/s     0.028 T           0 of 10
 ============ ================= ===================
 
-Every gate of both tests passes, but the margin is of the order of the
-noise, and no change of this design removes its cause. The gate of
+The margin of both tests is of the order of the noise, and no change of
+this design removes its cause. The gate of
 timing_loop at 3.6 Gb/s + 0.2 % that reached 0.033 T with full-width Horner
 results reaches 0.027 T now. Only the Horner truncation of the Synthesis
 section moved it, through the noise of the T-samples. With the two Horner
@@ -598,9 +635,9 @@ latency. A wider loop is worse. kp_acq 5 from the load to T-sample 512 put
 values.
 
 The windows must end by T-sample 152 at the reset values, because the
-arithmetic from the end of the second window to the exact load takes fifteen
-cycles (111 T at 3.6 Gb/s), and the exact load must land before the first
-checked group at T-sample 276. A functional copy of the unit, with the drift, load
+arithmetic from the end of the second window to the exact load takes sixteen
+cycles (119 T at 3.6 Gb/s), and the exact load must land at the start of the
+first checked group at T-sample 276. A functional copy of the unit, with the drift, load
 and preload arithmetic made combinational so that the load lands two cycles
 earlier, was run on the stimulus of timing_loop and on the two runs of the
 table below, 113 gates in all. It is not a design that meets 480 MHz, only a
@@ -637,6 +674,37 @@ bias the estimate, and the gate lies in the tail of the noise.
 
 The unit test prints the group means around the load of every gate with the
 plusarg +trace.
+
+Residual Phase Sweep
+--------------------
+
+The unit test timing_residual_sweep runs the measure of timing_loop, at the
+same noise, on seeds 101 to 124. Each seed gives one gate of 1,250 data bits
+at 1.92, 2.7 and 3.6 Gb/s and -0.2 %, 0 and +0.2 %, and odd seeds leave
+about 8 % of the cycles without samples. The test fails when any gate has a
+group above 0.03 T. The table gives its figures.
+
+============ ======== ====== =============== ===================
+Rate         Offset   Gates  Worst residual  Gates above 0.03 T
+============ ======== ====== =============== ===================
+1.92 Gb/s    -0.2 %   24     0.022 T         0
+1.92 Gb/s    0        24     0.033 T         1
+1.92 Gb/s    +0.2 %   24     0.033 T         1
+2.7 Gb/s     -0.2 %   24     0.046 T         2
+2.7 Gb/s     0        24     0.037 T         1
+2.7 Gb/s     +0.2 %   24     0.044 T         2
+3.6 Gb/s     -0.2 %   24     0.045 T         4
+3.6 Gb/s     0        24     0.040 T         4
+3.6 Gb/s     +0.2 %   24     0.075 T         4
+============ ======== ====== =============== ===================
+
+The test fails on 19 of its 216 gates, and no gate slips. The design before
+the changes of the zero-phase start section, run on the same stimulus,
+failed on 21 of them. The correction of the early phase for a wrap of
+e2 - e1 lowered the mean residual maximum of the 3.6 Gb/s - 0.2 % gates
+from 0.026 T to 0.020 T. The failing gates are those of the noise of the
+zero-phase start described above, so the target of 0.03 T within 300 T is
+not met at this SNR in about one gate in eleven.
 
 Offset Stream and Pass
 ----------------------
@@ -751,9 +819,11 @@ fills while more than one lane in eight is wide. For EPR4 at the default
 target gain that is below about 15.5 dB. The score is held at zero while
 the loop does not track, during the zero-phase start and its twelve blank
 cycles. While the score is at 128 or more and the T-sample
-index is below 1024, the loop filter lowers kp and ki by one, and the gain
+index is below gear_end, the loop filter lowers kp and ki by one, and the gain
 switch follows a cycle late. An all-zero target never turns the gear on,
-and kp or ki of 0 is not lowered.
+and kp or ki of 0 is not lowered. The end of the gear is gear_end of the
+TR_GEAR register, taken with the other setup fields at the gate start, and a
+gear_end of 0 keeps the gear off.
 
 At 13 dB and 2.7 Gb/s the gear is on for 89 to 125 cycles per gate. It
 stays off in every gate of timing_loop, which prints the count for each
@@ -823,8 +893,31 @@ with +36.3 ps, and its MM paths with +144.9 ps.
 Slips remain at 10 dB, in about one gate in ten, and with drift errors of
 1e-3 T per T-sample at 13 dB or 7.5e-4 at 3.6 Gb/s and 12 dB. Near the
 threshold of about 15.5 dB the score wanders, and the gear may switch on and
-off within the first 1024 T-samples. The end of the gear is fixed in the
-design and has no register.
+off within the first 1024 T-samples.
+
+Slip Sweeps
+~~~~~~~~~~~
+
+Three unit tests count slips at low SNR with gen.py --slip-sweep, in gates
+of 4,000 data bits at PW50/T = 2.5 on EPR4, and fail on any slip. The
+offset changes sign from gate to gate. timing_slips_drift adds a drift error
+of 7.5e-4 T per T-sample to the preload, with its sign alternating, the
+case that slipped in 2 of 60 gates of 16,000 bits with the gear (see the
+table above). The table gives the result.
+
+================================== ===== ================ ===========
+Test                               Gates Offset           Slips
+================================== ===== ================ ===========
+timing_slips_low, 1.92 Gb/s, 12 dB 50    +-0.2 %          0
+timing_slips_high, 3.6 Gb/s, 12 dB 50    +-0.2 %          1 gate
+timing_slips_drift, 2.7 Gb/s,      60    0                0
+13 dB, drift error 7.5e-4
+================================== ===== ================ ===========
+
+The slipping gate of timing_slips_high (seed 32, -0.2 %) slips five times
+and reaches 0.49 T near T-sample 850. Its cause was not traced, so
+timing_slips_high fails. The gates are a quarter of the length of the slip
+runs above, so slips after about T-sample 4,300 are not counted.
 
 SNR Floor
 ---------
@@ -903,28 +996,39 @@ Synthesis
 
 The unit was synthesized alone at the slow corner of ASAP7 with the port
 budgets on a virtual clock, at the default aim of 0.97 of the 480 MHz
-period (make synth). The netlist of the final sources misses the clock, as
-the table shows, although earlier runs of this design met it with +2.7 to
-+36.3 ps and each path of the table met in the runs made for it.
+period, with the command below. The netlist meets the clock, as the table
+shows.
+
+.. code-block:: sh
+
+   SYNTH_THREADS=3 tools/synth.sh wgx_timing rtl/timing/timing.f build/synth/wgx_timing
 
 ============================= ==========================================
 Figure                        Value
 ============================= ==========================================
-Worst slack                   -142.5 ps
-Worst path                    step_r to u_zps.preload_product_r
-Next paths                    -38.5 ps early load, -16.5 ps window sums,
-                              +14.7 ps D to the offset select, +19.0 ps
-                              sub-filter total, +35.6 ps integrator to
-                              the NCO step
-Cells                         93,102, of them 13,928 registers
+Worst slack                   +45.4 ps
+Worst path                    integ_r to integ_r (loop integrator)
+Next paths                    +51.8 ps sub-filter total, +67.3 ps window
+                              sums, +73.6 ps first_negative_r to the
+                              carry-save register of the early turns
+                              (wrap correction), +82.8 ps first Horner
+                              stage
+Cells                         98,703, of them 14,492 registers
 ============================= ==========================================
 
-The early load of the zero-phase start adds two multiply-adds on the second
-error, one for its whole turns and one for the load in samples. The top bits
-of the error leave the angle stage from two registers of their own, one for
-each multiply, and the ratio multiply reads its own copy of the spacing
-reciprocal. With shared registers and wider operands these paths and the
-drift product missed by up to -34 ps.
+Every product of the zero-phase start now ends in a register of its own
+(see Zero-Phase Start), from the Booth multiply-add and prefix adder of the
+common library. Before that, the preload product had missed by -142.5 ps
+and the early load by -38.5 ps. The loads leave the zero-phase start as
+moves of D, so that the loop filter does not negate them behind the early
+wrap (-21.5 ps before). The angle stage picks the window sum with a
+register of its own instead of the decode of the complete flags (-32.1 ps
+before). The target tap magnitudes of the slicer scale take a stage of
+their own (-0.3 ps before). The runs in between also missed by -61.2 ps on
+block_start_r to the NCO's offset select and by -14.0 ps on the NCO period
+to reach, paths that these changes do not touch and that met in the final
+run. The final run took the present NCO, sub-filter and Horner sources of
+the common arithmetic library.
 
 Before these changes the netlist missed by -21.6 ps at 0.97, on the path
 from u_nco.o_base_hot through the select into the first Horner stage, and met
