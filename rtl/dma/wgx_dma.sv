@@ -513,6 +513,11 @@ module wgx_dma
       {o_axi_awaddr, o_axi_awlen}
   ));
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_axi_awvalid |-> o_axi_awsize == AWSIZE_16B && o_axi_awburst == 2'b01 &&
+                                     o_axi_awcache == AWCACHE_NCB && o_axi_awprot == AWPROT_DATA);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_wvalid |-> o_axi_wstrb == '1);
+
   // Outstanding bursts
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    port_outstanding_r <= INFLIGHT_W'(AXI_MAX_OUTSTANDING));

@@ -232,6 +232,20 @@ module wgx_dma_region
   // -------------------------------------------------------------------------
   // Assertions
   // -------------------------------------------------------------------------
+  logic [BEAT_ADDR_W:0] start_beat_r;
+  logic [BEAT_ADDR_W:0] end_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (calc_r) begin
+      start_beat_r <= {1'b0, addr_r};
+      end_beat_r   <= {1'b0, addr_r} + (BEAT_ADDR_W + 1)'(limit);
+    end
+  end
+
+  // bursts stay inside the region
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_burst_valid |-> {1'b0, addr_r} >= start_beat_r &&
+                                     {1'b0, addr_r} + (BEAT_ADDR_W + 1)'(o_burst_len) <= end_beat_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_accept |-> o_accepting);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_burst_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open |-> !active_r);

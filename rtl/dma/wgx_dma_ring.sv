@@ -159,6 +159,13 @@ module wgx_dma_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_burst_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= PENDING_W'(DEPTH));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resp |-> issue_r != ring_wr_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && ring_wr_r != $past(
+      ring_wr_r
+  ) |-> $past(
+      i_resp
+  ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 
                    (claim_r - ring_wr_r) <= 16'(AXI_MAX_OUTSTANDING + 1));
 

@@ -207,5 +207,9 @@ module wgx_repack #(
     !o_blk.hdr.valid || !o_blk.hdr.last || o_blk.hdr.count < FULL_COUNT);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !blk_nxt.hdr.valid || blk_nxt.hdr.first || open_r);
+  for (genvar j = 0; j < LANES; j++) begin : g_empty_lane
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      COUNT_W'(j) >= o_blk.hdr.count |-> o_blk.main[j] == '0 && o_blk.offs[j] == '0);
+  end
 
 endmodule
