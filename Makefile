@@ -133,23 +133,32 @@ elab:
 # Formal, model and mutants
 # ---------------------------------------------------------------------------
 FORMAL_NAMES   := $(foreach dir,$(wildcard dv/formal/*/),$(if $(wildcard $(dir)$(notdir $(dir:/=)).sby),$(notdir $(dir:/=))))
-FORMAL_TIMEOUT ?= 14400
+FORMAL_TIMEOUT ?= 840
+FORMAL_FIRST   := dma detector repack checker
+formal_tasks    = $(or $(shell awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF && $$1 !~ /^\#/ { print $$1 }' \
+                    dv/formal/$(1)/$(1).sby),all)
+FORMAL_ORDER   := $(filter $(FORMAL_NAMES),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_NAMES))
+FORMAL_RUNS    := $(foreach name,$(FORMAL_ORDER),$(addprefix $(name)/,$(call formal_tasks,$(name))))
 
-formal: $(addprefix $(BUILD)/formal/,$(addsuffix /status,$(FORMAL_NAMES)))
+formal: $(addprefix $(BUILD)/formal/,$(addsuffix /status,$(FORMAL_RUNS)))
 	@$(if $(FORMAL_NAMES),,echo "formal: FAIL, no proof exists under dv/formal"; exit 1)
 	@failed=0; \
-	for name in $(FORMAL_NAMES); do \
-	  status=$$(cat $(BUILD)/formal/$$name/status); \
-	  echo "formal $$name: $$status"; \
+	for run in $(FORMAL_RUNS); do \
+	  status=$$(cat $(BUILD)/formal/$$run/status); \
+	  printf 'formal %-24s %6s s  %s\n' $$run "$$(cat $(BUILD)/formal/$$run/seconds)" "$$status"; \
 	  [ "$$status" = PASS ] || failed=1; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "formal: FAIL"; exit 1; fi; echo "formal: PASS"
 
-# Any result but a pass, an undecided or timed-out proof included, fails.
+# One sby task a target, so that make runs the tasks side by side. Any
+# result but a pass, an undecided or timed-out task included, fails.
 $(BUILD)/formal/%/status: FORCE
 	@rm -rf $(@D) && mkdir -p $(@D)
-	@if timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(@D)/$* dv/formal/$*/$*.sby > $(@D)/sby.log 2>&1; \
-	then echo PASS > $@; else echo "FAIL, see $(@D)/sby.log" > $@; fi
+	@name=$(word 1,$(subst /, ,$*)); task=$(word 2,$(subst /, ,$*)); start=$$(date +%s); \
+	if timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 1 -d $(@D)/work dv/formal/$$name/$$name.sby \
+	     $$([ $$task = all ] || echo $$task) > $(@D)/sby.log 2>&1; \
+	then echo PASS > $@; else echo "FAIL, see $(@D)/sby.log" > $@; fi; \
+	echo $$(( $$(date +%s) - start )) > $(@D)/seconds
 
 model:
 	@if python3 -c 'import pytest' 2> /dev/null; then \
