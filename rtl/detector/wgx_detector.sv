@@ -234,4 +234,30 @@ module wgx_detector
   // A window starts only on an idle engine.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (start & busy) == '0);
 
+  // Every block leaves LATENCY cycles after it entered, header unchanged.
+  localparam int SINCE_W = $clog2(LATENCY + 1);
+
+  logic     [SINCE_W-1:0] since_reset_r;
+  blk_hdr_t               sent_r        [LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != SINCE_W'(LATENCY)) begin
+      since_reset_r <= since_reset_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sent_r[0] <= i_y.hdr;
+    for (int k = 1; k < LATENCY; k++) begin
+      sent_r[k] <= sent_r[k-1];
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    since_reset_r == SINCE_W'(LATENCY) |-> o_bits.hdr.valid == sent_r[LATENCY-1].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    since_reset_r == SINCE_W'(LATENCY) && o_bits.hdr.valid |-> o_bits.hdr == sent_r[LATENCY-1]);
+
 endmodule
