@@ -92,6 +92,11 @@ def build_streams(rng, quiet):
 
     # blocks of each gate
     gap_choices = [0, 1, 2, 4, 4, 8, 31]
+
+    # Some errors get a partner 1 to 7 correct bits past the event gap, so
+    # that the run carried out of a block decides whether a new event starts.
+    # A separate random source keeps the rest of the stimulus unchanged.
+    pair_rng = random.Random(SEED + 1)
     for g, (s, e) in enumerate(gates):
         tag = g & 1
         cycles = [s + 16] + [t for t in range(s + 17, e + 16) if rng.random() < 0.6] + [e + 16]
@@ -102,6 +107,8 @@ def build_streams(rng, quiet):
         gap = rng.choice(gap_choices)
         bad = False
         unlocked_until = -1
+        checked_bits = 0
+        pair_at = None
         for b, t in enumerate(cycles):
             last = b == len(cycles) - 1
             count = last_count if last else LANES
@@ -144,6 +151,13 @@ def build_streams(rng, quiet):
                             bad = False
                         if bad and rng.random() < 0.5:
                             error |= 1 << i
+                        if pair_at == checked_bits:
+                            if not quiet[0] <= tc < quiet[1]:
+                                error |= 1 << i
+                            pair_at = None
+                        elif error >> i & 1 and pair_at is None and pair_rng.random() < 0.3:
+                            pair_at = checked_bits + gap + pair_rng.randint(1, 7)
+                        checked_bits += 1
             cb["checked"] = checked
             cb["error"] = error
             cb["lock_loss"] = loss
