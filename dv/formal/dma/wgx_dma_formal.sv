@@ -45,7 +45,9 @@ endmodule
 
 module wgx_dma_formal
   import wgx_dma_formal_pkg::*;
-(
+#(
+    parameter int GROUP = 0
+) (
     input logic  i_clk,
     input free_t i_free
 );
@@ -118,30 +120,41 @@ module wgx_dma_formal
       .o_reach_cap_discard (reach_cap_discard)
   );
 
+  // Check groups, all of them unless GROUP names one
+  localparam bit PORT = GROUP == 0 || GROUP == 1;
+  localparam bit BEATS = GROUP == 0 || GROUP == 2;
+  localparam bit DONE = GROUP == 0 || GROUP == 3;
+
   always_ff @(posedge i_clk) begin
-    assert (aligned);
-    assert (boundary);
-    assert (fixed);
-    assert (window);
-    assert (outstanding);
-    assert (w_after_aw);
-    assert (w_length);
-    assert (wstrb);
-    assert (aw_held);
-    assert (w_held);
-    assert (priority_ok);
-    assert (cap_open);
-    assert (cap_beats);
-    assert (cap_abort);
-    assert (cap_done);
-    assert (cap_region);
-    assert (region);
-    assert (beat_source);
-    assert (discard_beats);
-    assert (discard_grant);
-    assert (done_beats);
-    assert (done_bytes);
-    assert (ring);
+    if (PORT) begin
+      assert (aligned);
+      assert (boundary);
+      assert (fixed);
+      assert (window);
+      assert (outstanding);
+      assert (w_after_aw);
+      assert (w_length);
+      assert (wstrb);
+      assert (aw_held);
+      assert (w_held);
+      assert (priority_ok);
+      assert (ring);
+    end
+    if (BEATS) begin
+      assert (region);
+      assert (beat_source);
+      assert (discard_beats);
+      assert (discard_grant);
+    end
+    if (DONE) begin
+      assert (cap_open);
+      assert (cap_beats);
+      assert (cap_abort);
+      assert (cap_done);
+      assert (cap_region);
+      assert (done_beats);
+      assert (done_bytes);
+    end
   end
 
   always_ff @(posedge i_clk) begin

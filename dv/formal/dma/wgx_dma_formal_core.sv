@@ -6,7 +6,8 @@ module wgx_dma_formal_core
   import wgx_pkg::*;
   import wgx_dma_formal_pkg::*;
 #(
-    parameter int SETTING = 0
+    parameter int SETTING = 0,
+    parameter int ACTIVE  = 31
 ) (
     input  logic  i_clk,
     input  free_t i_free,
@@ -52,6 +53,9 @@ module wgx_dma_formal_core
   localparam int DEEP_BEATS = 17;
   localparam int COUNT_W = 5;
   localparam int CLIENT_SLOTS = 8;
+  localparam int BASE_W = 16;
+  localparam int SIZE_W = 13;
+  localparam int SPAN_W = 14;
 
   logic                          started_r;
   logic                          rst_n;
@@ -80,11 +84,13 @@ module wgx_dma_formal_core
   logic                          bvalid;
   logic                          bready;
 
-  // Reset in the first cycle, and at will later. The deep run resets only
-  // in the first cycle.
+  // Reset in the first cycle, and at will later when the capture runs
+  // alone. Elsewhere a reset in a later cycle is left out, because the
+  // registers without reset and the buffer RAMs start free, so every run
+  // after such a reset is a prefix of a run from the first reset.
   initial started_r = 1'b0;
   always_ff @(posedge i_clk) started_r <= 1'b1;
-  assign rst_n = started_r && (DEEP || i_free.rst_n);
+  assign rst_n = started_r && (!ALONE || i_free.rst_n);
 
   // -------------------------------------------------------------------------
   // Capture client at small size
@@ -119,9 +125,9 @@ module wgx_dma_formal_core
     cap_cmd.desc[1] = {23'b0, i_free.cap.falling, 1'b0, cap_trigger, 4'b0};
     cap_cmd.desc[2] = {26'b0, i_free.cap.pre, 3'b0};
     cap_cmd.desc[3] = {25'b0, cap_post, 3'b0};
-    cap_cmd.desc[4] = DEEP ? '0 : {15'h0000, i_free.req[DMA_CAPTURE].offset[16:0]};
+    cap_cmd.desc[4] = DEEP ? '0 : 32'(i_free.req[DMA_CAPTURE].offset[SPAN_W-1:0]);
     cap_cmd.desc[5] = DEEP ? {20'h00000, i_free.req[DMA_CAPTURE].length[11:0]} :
-        {15'h0000, i_free.req[DMA_CAPTURE].length[16:0]};
+        32'(i_free.req[DMA_CAPTURE].length[SPAN_W-1:0]);
     cap_cmd.desc[6] = 32'($signed(i_free.cap.level));
     for (int i = 0; i < LANES; i++) cap_sample[i] = i_free.cap.sample;
   end
@@ -157,7 +163,8 @@ module wgx_dma_formal_core
 
   // Offsets and lengths reach just past the largest window. With the
   // capture, it drives client 1, and when it runs alone the other clients
-  // stay idle. Every beat carries its tag (client, region number and beat
+  // stay idle. A client outside ACTIVE never opens a region or offers a
+  // beat. Every beat carries its tag (client, region number and beat
   // number), so the port side can tell where each written beat came from.
   //
   // In the deep run the stream, histogram and averager clients each open a
@@ -182,9 +189,9 @@ module wgx_dma_formal_core
     beat_tag_t tag;
     req = i_free.req;
     for (int c = 0; c < DMA_CLIENTS; c++) begin
-      req[c].offset = DEEP ? '0 : {15'h0000, i_free.req[c].offset[16:0]};
+      req[c].offset = DEEP ? '0 : 32'(i_free.req[c].offset[SPAN_W-1:0]);
       req[c].length = DEEP ? {20'h00000, i_free.req[c].length[11:0]} :
-          {15'h0000, i_free.req[c].length[16:0]};
+          32'(i_free.req[c].length[SPAN_W-1:0]);
       if (DEEP && c != DMA_CAPTURE && c != DMA_RECORD) begin
         req[c].open   = started_r && !deep_active_r[c];
         req[c].length = 32'(16 * DEEP_BEATS);
@@ -194,6 +201,13 @@ module wgx_dma_formal_core
     end
     if (DEEP) begin
       req[DMA_RECORD].valid = 1'b1;
+    end
+    for (int c = 0; c < DMA_CLIENTS; c++) begin
+      if (!ACTIVE[c]) begin
+        req[c].open  = 1'b0;
+        req[c].valid = 1'b0;
+        req[c].close = 1'b0;
+      end
     end
     if (ALONE) begin
       for (int c = 0; c < DMA_CLIENTS; c++) begin
@@ -209,7 +223,7 @@ module wgx_dma_formal_core
     // discard of the free clients
     for (int c = 0; c < DMA_RECORD; c++) begin
       if (!(CAPTURE && c == DMA_CAPTURE)) begin
-        req[c].discard = i_free.req[c].discard && region_r[c] && !discarded_r[c];
+        req[c].discard = ACTIVE[c] && i_free.req[c].discard && region_r[c] && !discarded_r[c];
         if (req[c].discard) begin
           req[c].open  = 1'b0;
           req[c].close = 1'b0;
@@ -251,8 +265,8 @@ module wgx_dma_formal_core
   assign wready  = DEEP || i_free.wready;
   assign bresp   = i_free.bresp;
 
-  // Windows are taken in the first cycle and then stay put. At this size a
-  // base lies below 16 MiB and a window holds at most 64 KiB. The deep run
+  // Windows are taken in the first cycle and then stay put. A base lies
+  // below 64 KiB and a window holds less than 8 KiB. The deep run
   // gives client c the 4 KiB window at 4 KiB * c, and its regions start at
   // offset 0, so its address arithmetic folds to constants.
   if (DEEP) begin : g_deep_windows
@@ -264,8 +278,8 @@ module wgx_dma_formal_core
     always_ff @(posedge i_clk) begin
       if (!started_r) begin
         for (int c = 0; c < DMA_CLIENTS; c++) begin
-          windows[c].base <= {16'h0000, i_free.windows[c].base[23:0]};
-          windows[c].size <= {16'h0000, i_free.windows[c].size[15:0]};
+          windows[c].base <= AXI_ADDR_W'(i_free.windows[c].base[BASE_W-1:0]);
+          windows[c].size <= 32'(i_free.windows[c].size[SIZE_W-1:0]);
         end
       end
     end

@@ -23,7 +23,7 @@ package wgx_dma_formal_pkg;
   // Numbered beat. Each client numbers its beats from 0 in every region, and
   // gen counts the client's regions, so a beat shows where it came from.
   localparam int TAG_GEN_W = 2;
-  localparam int TAG_INDEX_W = 8;
+  localparam int TAG_INDEX_W = 6;
 
   typedef struct packed {
     logic [2:0]             client;
