@@ -239,6 +239,7 @@ module wgx_detector
 
   logic     [SINCE_W-1:0] since_reset_r;
   blk_hdr_t               sent_r        [LATENCY];
+  blk_hdr_t               due_hdr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -255,9 +256,11 @@ module wgx_detector
     end
   end
 
+  assign due_hdr = sent_r[LATENCY-1];
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    since_reset_r == SINCE_W'(LATENCY) |-> o_bits.hdr.valid == sent_r[LATENCY-1].valid);
+    since_reset_r != SINCE_W'(LATENCY) || o_bits.hdr.valid == due_hdr.valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    since_reset_r == SINCE_W'(LATENCY) && o_bits.hdr.valid |-> o_bits.hdr == sent_r[LATENCY-1]);
+    since_reset_r != SINCE_W'(LATENCY) || !o_bits.hdr.valid || o_bits.hdr == due_hdr);
 
 endmodule

@@ -209,7 +209,7 @@ module wgx_repack #(
     !blk_nxt.hdr.valid || blk_nxt.hdr.first || open_r);
   for (genvar j = 0; j < LANES; j++) begin : g_empty_lane
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      COUNT_W'(j) >= o_blk.hdr.count |-> o_blk.main[j] == '0 && o_blk.offs[j] == '0);
+      COUNT_W'(j) < o_blk.hdr.count || (o_blk.main[j] == '0 && o_blk.offs[j] == '0));
   end
 
 endmodule
