@@ -9,8 +9,9 @@ Findings
 
 The architecture was reviewed before design by working concrete cases through
 it. Every finding below was shown with a failing case, and the architecture
-carries the fix. The last column names the test or run that covers the case
-in this repository.
+carries the fix. The last column names the tests that cover the case: a
+top-level test of dv/tb/tests.txt (prefix tb.), a unit bench under dv/unit,
+or a proof under dv/formal. Section 3 gives the state of each of them.
 
 .. list-table::
    :header-rows: 1
@@ -40,7 +41,9 @@ in this repository.
      - Engine rotation runs on across gates. Each engine latches its
        window's branch levels at window start.
      - detector_stream (gates of 4,097 to 4,160 samples 64 cycles apart at
-       full rate); tb.gate_lengths; detector proof
+       full rate); tb.gate_lengths; detector proof (every window on the next
+       engine in the rotation, every block out after the fixed latency with
+       its header)
    * - R3
      - EPR4 measure followed by PR4 measure 64 cycles later: the last blocks
        of the first gate were equalized, sliced and detected with PR4 levels.
@@ -57,7 +60,8 @@ in this repository.
      - Stream FIFO of 128 beats in SRAM.
      - tb.stream_behind_capture (bits and errors at 3.6 Gb/s behind a
        capture drain, port ready on 60 % of cycles, every bit compared);
-       dma_random
+       dma_random; dma proof, task deep (the stream granted first while
+       other clients hold bursts)
    * - R5
      - Average of PRBS11 on 4,096-bit gates at 3.6 Gb/s: positions 1,617 to
        1,689 passed before the sync report on the undelayed stream, and the
@@ -114,7 +118,8 @@ in this repository.
      - High
      - Relock over the 17 alignments within 8 bits of the running
        reference, and a bit limit without lock ends the command.
-     - checker_user; tb.slip_user; tb.lock_fail_bits
+     - checker_user; tb.slip_user; tb.lock_fail_bits; checker proof (lock
+       within 7 + verify_len bits on clean PRBS7, none on all zeros)
    * - R11
      - Setup committed at every gate rise: ten taps written over several
        words could be taken half old and half new, and a setup written for a
@@ -170,7 +175,9 @@ engines themselves.
        client's window, checked at dispatch, and the record gives the
        address and length written.
      - tb.stream_regions and tb.scope_queued (two commands of one kind to
-       separate regions, nothing overwritten); cmdq_csr; tb.desc_errors
+       separate regions, nothing overwritten); cmdq_csr; tb.desc_errors;
+       dma proof (every burst inside its client's window and open region,
+       every written beat the next of its own region)
    * - S4
      - Scope on the ADC probe, error-event trigger, pre = 32,000, post = 768:
        the trigger is known 2,400 samples late, so the oldest 1,632 samples
@@ -179,7 +186,9 @@ engines themselves.
      - Ring of nine macros (36,864 samples), pre + post limit kept at
        32,768.
      - tb.scope_near_full (ADC probe, error-event trigger, pre + post =
-       32,768, first sample exactly T0 - pre); capture_scope
+       32,768, first sample exactly T0 - pre); capture_scope; dma proof,
+       task capture (drain only into the open region, at most pre + post
+       beats, none after an abort)
    * - S5
      - A stream at 3.6 Gb/s with the port stalled for 1,500 cycles: the
        128-beat FIFO fills, the sample path cannot stall, and the stream
@@ -262,3 +271,272 @@ engines themselves.
      - tb.average_exact and tb.average_no_stale (bit-exact averages with the
        quarter changing mid-gate); averager_banks; timing_loop (pass tag of
        every offset sample)
+
+State of the Covering Tests
+===========================
+
+The table gives the state of every test and proof named above on the
+sources of this branch, as far as they were run for this table, and the
+make target that runs each. A test that was not run is marked so, and its
+state comes from the next full run of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 30 20
+
+   * - Test or proof
+     - Kind
+     - State
+     - Make target
+   * - tb.rate_low_slow
+     - top-level test
+     - not run
+     - ``make test-top T=rate_low_slow``
+   * - tb.rate_low_fast
+     - top-level test
+     - not run
+     - ``make test-top T=rate_low_fast``
+   * - tb.rate_high_slow
+     - top-level test
+     - not run
+     - ``make test-top T=rate_high_slow``
+   * - tb.rate_high_fast
+     - top-level test
+     - not run
+     - ``make test-top T=rate_high_fast``
+   * - tb.gate_lengths
+     - top-level test
+     - not run
+     - ``make test-top T=gate_lengths``
+   * - tb.measure_back_to_back
+     - top-level test
+     - not run
+     - ``make test-top T=measure_back_to_back``
+   * - tb.stream_behind_capture
+     - top-level test
+     - not run
+     - ``make test-top T=stream_behind_capture``
+   * - tb.average_prbs11
+     - top-level test
+     - not run
+     - ``make test-top T=average_prbs11``
+   * - tb.average_no_progress
+     - top-level test
+     - not run
+     - ``make test-top T=average_no_progress``
+   * - tb.average_sync_fail
+     - top-level test
+     - not run
+     - ``make test-top T=average_sync_fail``
+   * - tb.pw50_low_15
+     - top-level test
+     - not run
+     - ``make test-top T=pw50_low_15``
+   * - tb.pw50_low_20
+     - top-level test
+     - not run
+     - ``make test-top T=pw50_low_20``
+   * - tb.pw50_low_25
+     - top-level test
+     - not run
+     - ``make test-top T=pw50_low_25``
+   * - tb.pw50_low_30
+     - top-level test
+     - not run
+     - ``make test-top T=pw50_low_30``
+   * - tb.pw50_high_15
+     - top-level test
+     - not run, listed as a known failure
+     - ``make test-top T=pw50_high_15``
+   * - tb.pw50_high_20
+     - top-level test
+     - not run
+     - ``make test-top T=pw50_high_20``
+   * - tb.pw50_high_25
+     - top-level test
+     - not run
+     - ``make test-top T=pw50_high_25``
+   * - tb.pw50_high_30
+     - top-level test
+     - not run
+     - ``make test-top T=pw50_high_30``
+   * - tb.pw50_off_grid
+     - top-level test
+     - not run
+     - ``make test-top T=pw50_off_grid``
+   * - tb.scope_adc_triggers
+     - top-level test
+     - not run
+     - ``make test-top T=scope_adc_triggers``
+   * - tb.scope_path_probes
+     - top-level test
+     - not run
+     - ``make test-top T=scope_path_probes``
+   * - tb.timing_low_slow
+     - top-level test
+     - not run
+     - ``make test-top T=timing_low_slow``
+   * - tb.timing_low_fast
+     - top-level test
+     - not run
+     - ``make test-top T=timing_low_fast``
+   * - tb.timing_high_slow
+     - top-level test
+     - not run
+     - ``make test-top T=timing_high_slow``
+   * - tb.timing_high_fast
+     - top-level test
+     - not run
+     - ``make test-top T=timing_high_fast``
+   * - tb.slip_user
+     - top-level test
+     - not run
+     - ``make test-top T=slip_user``
+   * - tb.lock_fail_bits
+     - top-level test
+     - not run
+     - ``make test-top T=lock_fail_bits``
+   * - tb.setup_commit
+     - top-level test
+     - not run
+     - ``make test-top T=setup_commit``
+   * - tb.snr_sweep
+     - top-level test
+     - not run
+     - ``make test-top T=snr_sweep``
+   * - tb.snr_sweep_mid
+     - top-level test
+     - not run
+     - ``make test-top T=snr_sweep_mid``
+   * - tb.snr_sweep_high
+     - top-level test
+     - not run
+     - ``make test-top T=snr_sweep_high``
+   * - tb.snr_sweep_3000
+     - top-level test
+     - not run
+     - ``make test-top T=snr_sweep_3000``
+   * - tb.snr_sweep_3300
+     - top-level test
+     - not run
+     - ``make test-top T=snr_sweep_3300``
+   * - tb.snr_sweep_pw20
+     - top-level test
+     - not run, listed as a known failure
+     - ``make test-top T=snr_sweep_pw20``
+   * - tb.stream_queued
+     - top-level test
+     - not run
+     - ``make test-top T=stream_queued``
+   * - tb.stream_regions
+     - top-level test
+     - not run
+     - ``make test-top T=stream_regions``
+   * - tb.scope_queued
+     - top-level test
+     - not run
+     - ``make test-top T=scope_queued``
+   * - tb.desc_errors
+     - top-level test
+     - not run
+     - ``make test-top T=desc_errors``
+   * - tb.scope_near_full
+     - top-level test
+     - not run
+     - ``make test-top T=scope_near_full``
+   * - tb.stream_overrun
+     - top-level test
+     - not run
+     - ``make test-top T=stream_overrun``
+   * - tb.stream_long_high_fast
+     - top-level test
+     - not run
+     - ``make test-top T=stream_long_high_fast``
+   * - tb.average_slow_offset
+     - top-level test
+     - not run
+     - ``make test-top T=average_slow_offset``
+   * - tb.average_offset_slow
+     - top-level test
+     - not run
+     - ``make test-top T=average_offset_slow``
+   * - tb.histo_beside_measures
+     - top-level test
+     - not run
+     - ``make test-top T=histo_beside_measures``
+   * - tb.stream_defaults
+     - top-level test
+     - not run
+     - ``make test-top T=stream_defaults``
+   * - tb.average_exact
+     - top-level test
+     - not run
+     - ``make test-top T=average_exact``
+   * - tb.average_no_stale
+     - top-level test
+     - not run
+     - ``make test-top T=average_no_stale``
+   * - timing_loop
+     - unit bench
+     - not run
+     - ``make test-unit T=timing_loop``
+   * - timing_phase_sweep
+     - unit bench
+     - not run
+     - ``make test-unit T=timing_phase_sweep``
+   * - detector_stream
+     - unit bench
+     - pass, seed 1
+     - ``make test-unit T=detector_stream``
+   * - equalizer_ctx
+     - unit bench
+     - pass, seeds 1 and 2
+     - ``make test-unit T=equalizer_ctx``
+   * - dma_random
+     - unit bench
+     - pass, seeds 1 to 3
+     - ``make test-unit T=dma_random``
+   * - averager_banks
+     - unit bench
+     - not run
+     - ``make test-unit T=averager_banks``
+   * - averager_calc
+     - unit bench
+     - pass, seed 1
+     - ``make test-unit T=averager_calc``
+   * - averager_ends
+     - unit bench
+     - pass, seed 1
+     - ``make test-unit T=averager_ends``
+   * - capture_latency
+     - unit bench
+     - pass, seed 1
+     - ``make test-unit T=capture_latency``
+   * - capture_scope
+     - unit bench
+     - pass, seed 1
+     - ``make test-unit T=capture_scope``
+   * - checker_user
+     - unit bench
+     - pass, seed 1
+     - ``make test-unit T=checker_user``
+   * - cmdq_csr
+     - unit bench
+     - pass, seed 1
+     - ``make test-unit T=cmdq_csr``
+   * - stream_gates
+     - unit bench
+     - pass, seed 1
+     - ``make test-unit T=stream_gates``
+   * - detector proof
+     - proof
+     - pass, bounded at 120 cycles
+     - ``make formal``
+   * - dma proof
+     - proof
+     - bmc, capture and cover tasks pass. Task deep fails, it ran out of the 840 s limit in step 32 of 40 with steps 0 to 31 clean
+     - ``make formal``
+   * - checker proof
+     - proof
+     - pass, clean and zeros tasks bounded at 14 cycles
+     - ``make formal``
