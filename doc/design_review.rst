@@ -60,8 +60,8 @@ or a proof under dv/formal. Section 3 gives the state of each of them.
      - Stream FIFO of 128 beats in SRAM.
      - tb.stream_behind_capture (bits and errors at 3.6 Gb/s behind a
        capture drain, port ready on 60 % of cycles, every bit compared);
-       dma_random; dma proof, task deep (the stream granted first while
-       other clients hold bursts)
+       dma_random; dma proof, task deep_port (the stream granted first
+       while other clients hold bursts)
    * - R5
      - Average of PRBS11 on 4,096-bit gates at 3.6 Gb/s: positions 1,617 to
        1,689 passed before the sync report on the undelayed stream, and the
@@ -534,7 +534,7 @@ state comes from the next full run of ``make test``.
      - ``make formal``
    * - dma proof
      - proof
-     - bmc, capture and cover tasks pass. Task deep fails, it ran out of the 840 s limit in step 32 of 40 with steps 0 to 31 clean
+     - bmc, capture, deep_port, deep_done and cover tasks pass. Task deep_beats fails, it reached the 840 s limit in step 38 of 40 with steps 0 to 37 clean
      - ``make formal``
    * - checker proof
      - proof

@@ -7,10 +7,12 @@
 #            64 KiB of up to 8 KiB, depth 20
 #   capture  the capture unit alone as client 1, free windows, port and
 #            resets, depth 26
-#   deep     fixed 4 KiB windows, an always ready port, streaming stream,
+#   deep_*   fixed 4 KiB windows, an always ready port, streaming stream,
 #            histogram, averager and record clients with free discard and
 #            the capture, depth 40, which holds eight outstanding bursts and
-#            full 16-beat bursts
+#            full 16-beat bursts. The port rules, the beat and discard
+#            checks and the done and capture checks run as three tasks,
+#            because all of them in one task did not pass step 32 in 840 s.
 #   cover    the covers that show those states in the deep setting, and a
 #            discard with bursts outstanding, depth 40
 # With all five clients free at once, ABC bmc3 needed about twice the time
@@ -24,7 +26,9 @@ bmc_histo bmc
 bmc_average bmc
 bmc_record bmc
 capture
-deep
+deep_port deep
+deep_beats deep
+deep_done deep
 cover
 
 [options]
@@ -53,7 +57,10 @@ capture: read_slang --ignore-assertions -G SETTING=1 wgx_pkg.sv wgx_fifo.sv wgx_
 deep: read_slang --ignore-assertions -G SETTING=2 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
 cover: read_slang --ignore-assertions -G SETTING=2 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
 rename wgx_dma_formal_core wgx_dma_formal_checked
-read_slang wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+~deep: read_slang wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_port: read_slang -G GROUP=1 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_beats: read_slang -G GROUP=2 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_done: read_slang -G GROUP=3 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 delete =wgx_dma_formal_core
 rename wgx_dma_formal_checked wgx_dma_formal_core
 hierarchy -top wgx_dma_formal
