@@ -534,7 +534,9 @@ state comes from the next full run of ``make test``.
      - ``make formal``
    * - dma proof
      - proof
-     - bmc, capture, deep_port, deep_done and cover tasks pass. Task deep_beats fails, it reached the 840 s limit in step 38 of 40 with steps 0 to 37 clean
+     - bmc, capture, deep_port, deep_done and cover tasks pass. Task
+       deep_beats fails, it reached the 840 s limit in step 38 of 40 with
+       steps 0 to 37 clean
      - ``make formal``
    * - checker proof
      - proof
