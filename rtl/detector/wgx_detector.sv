@@ -234,4 +234,33 @@ module wgx_detector
   // A window starts only on an idle engine.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (start & busy) == '0);
 
+  // Every block leaves LATENCY cycles after it entered, header unchanged.
+  localparam int SINCE_W = $clog2(LATENCY + 1);
+
+  logic     [SINCE_W-1:0] since_reset_r;
+  blk_hdr_t               sent_r        [LATENCY];
+  blk_hdr_t               due_hdr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != SINCE_W'(LATENCY)) begin
+      since_reset_r <= since_reset_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sent_r[0] <= i_y.hdr;
+    for (int k = 1; k < LATENCY; k++) begin
+      sent_r[k] <= sent_r[k-1];
+    end
+  end
+
+  assign due_hdr = sent_r[LATENCY-1];
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    since_reset_r != SINCE_W'(LATENCY) || o_bits.hdr.valid == due_hdr.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    since_reset_r != SINCE_W'(LATENCY) || !o_bits.hdr.valid || o_bits.hdr == due_hdr);
+
 endmodule

@@ -2,23 +2,33 @@
 # the capture drain, at 16-beat client buffers (32 in task deep) and a
 # 16-cycle capture ring. Every client beat carries its client, region and
 # beat number, so each written beat is checked against where it came from.
-# The depth of each task is given below and in the capture unit note.
-#   bmc      free clients with discard, free windows below 16 MiB, resets at
-#            will, depth 20
+#   bmc_*    one free client with discard (stream, the client in the capture
+#            slot, histogram, averager or record), free windows below
+#            64 KiB of up to 8 KiB, depth 20
 #   capture  the capture unit alone as client 1, free windows, port and
 #            resets, depth 26
-#   deep     fixed 4 KiB windows, an always ready port, streaming stream,
+#   deep_*   fixed 4 KiB windows, an always ready port, streaming stream,
 #            histogram, averager and record clients with free discard and
 #            the capture, depth 40, which holds eight outstanding bursts and
-#            full 16-beat bursts
+#            full 16-beat bursts. The port rules, the beat and discard
+#            checks and the done and capture checks run as three tasks,
+#            because all of them in one task did not pass step 32 in 840 s.
 #   cover    the covers that show those states in the deep setting, and a
 #            discard with bursts outstanding, depth 40
-# The bmc task runs on ABC bmc3, which checked its first 13 steps in about a
-# third of the time bitwuzla took.
+# With all five clients free at once, ABC bmc3 needed about twice the time
+# for each further step and passed step 13 only after ten minutes, so the
+# free clients are checked one at a time. Rules between clients are checked
+# in the deep task.
 [tasks]
-bmc
+bmc_stream bmc
+bmc_capture bmc
+bmc_histo bmc
+bmc_average bmc
+bmc_record bmc
 capture
-deep
+deep_port deep
+deep_beats deep
+deep_done deep
 cover
 
 [options]
@@ -38,12 +48,19 @@ bmc: abc bmc3
 ~bmc: smtbmc --nopresat bitwuzla
 
 [script]
-bmc: read_slang --ignore-assertions -G SETTING=0 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
+bmc_stream: read_slang --ignore-assertions -G SETTING=0 -G ACTIVE=1 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
+bmc_capture: read_slang --ignore-assertions -G SETTING=0 -G ACTIVE=2 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
+bmc_histo: read_slang --ignore-assertions -G SETTING=0 -G ACTIVE=4 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
+bmc_average: read_slang --ignore-assertions -G SETTING=0 -G ACTIVE=8 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
+bmc_record: read_slang --ignore-assertions -G SETTING=0 -G ACTIVE=16 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
 capture: read_slang --ignore-assertions -G SETTING=1 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
 deep: read_slang --ignore-assertions -G SETTING=2 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
 cover: read_slang --ignore-assertions -G SETTING=2 wgx_pkg.sv wgx_fifo.sv wgx_ram_sp.sv wgx_ram_1r1w.sv fakeregfile_128x64.sv wgx_dma_stream_fifo.sv wgx_dma_region.sv wgx_dma_ring.sv wgx_dma.sv wgx_capture_pkg.sv wgx_capture_probe.sv wgx_capture_trigger.sv wgx_capture_ring.sv wgx_capture.sv wgx_dma_formal_pkg.sv wgx_dma_formal_core.sv --top wgx_dma_formal_core
 rename wgx_dma_formal_core wgx_dma_formal_checked
-read_slang wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+~deep: read_slang wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_port: read_slang -G GROUP=1 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_beats: read_slang -G GROUP=2 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_done: read_slang -G GROUP=3 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 delete =wgx_dma_formal_core
 rename wgx_dma_formal_checked wgx_dma_formal_core
 hierarchy -top wgx_dma_formal
