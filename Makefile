@@ -163,7 +163,7 @@ elab:
 # Formal, model and mutants
 # ---------------------------------------------------------------------------
 FORMAL_NAMES   := $(foreach dir,$(wildcard dv/formal/*/),$(if $(wildcard $(dir)$(notdir $(dir:/=)).sby),$(notdir $(dir:/=))))
-FORMAL_TIMEOUT ?= 840
+FORMAL_TIMEOUT ?= 1800
 FORMAL_FIRST   := dma detector repack checker
 formal_tasks    = $(or $(shell awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF && $$1 !~ /^\#/ { print $$1 }' \
                     dv/formal/$(1)/$(1).sby),all)

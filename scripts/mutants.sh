@@ -315,7 +315,7 @@ PY
   fi
   local rc=0
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL CCACHE_DIR="${CCACHE_DIR:-$ROOT/$BUILD_DIR/ccache}" \
-    timeout "$MUTANT_TIMEOUT" make -C "$copy" "$target" T="$name" SIM=verilator JOBS=1 BUILD=build \
+    timeout "$MUTANT_TIMEOUT" make -C "$copy" "$target" T="$name" SIM=verilator JOBS=1 BUILD=build COVERAGE=0 \
     > "$dir/run.log" 2>&1 || rc=$?
 
   local statuses

@@ -10,9 +10,11 @@
 #   deep_*   fixed 4 KiB windows, an always ready port, streaming stream,
 #            histogram, averager and record clients with free discard and
 #            the capture, depth 40, which holds eight outstanding bursts and
-#            full 16-beat bursts. The port rules, the beat and discard
-#            checks and the done and capture checks run as three tasks,
-#            because all of them in one task did not pass step 32 in 840 s.
+#            full 16-beat bursts. The port rules, the beat checks, the
+#            discard checks and the done and capture checks run as four
+#            tasks, because all of them in one task did not pass step 32 in
+#            840 s, and the beat and discard checks together reached only
+#            step 38 in that time.
 #   cover    the covers that show those states in the deep setting, and a
 #            discard with bursts outstanding, depth 40
 # With all five clients free at once, ABC bmc3 needed about twice the time
@@ -28,6 +30,7 @@ bmc_record bmc
 capture
 deep_port deep
 deep_beats deep
+deep_discard deep
 deep_done deep
 cover
 
@@ -60,6 +63,7 @@ rename wgx_dma_formal_core wgx_dma_formal_checked
 ~deep: read_slang wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 deep_port: read_slang -G GROUP=1 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 deep_beats: read_slang -G GROUP=2 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_discard: read_slang -G GROUP=4 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 deep_done: read_slang -G GROUP=3 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 delete =wgx_dma_formal_core
 rename wgx_dma_formal_checked wgx_dma_formal_core

@@ -124,6 +124,7 @@ module wgx_dma_formal
   localparam bit PORT = GROUP == 0 || GROUP == 1;
   localparam bit BEATS = GROUP == 0 || GROUP == 2;
   localparam bit DONE = GROUP == 0 || GROUP == 3;
+  localparam bit DISCARD = GROUP == 0 || GROUP == 4;
 
   always_ff @(posedge i_clk) begin
     if (PORT) begin
@@ -143,6 +144,8 @@ module wgx_dma_formal
     if (BEATS) begin
       assert (region);
       assert (beat_source);
+    end
+    if (DISCARD) begin
       assert (discard_beats);
       assert (discard_grant);
     end
