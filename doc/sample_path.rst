@@ -36,11 +36,12 @@ Stage     Operation                        Format of the result
 6         out = sat(round(y * g / 256))    10 bits, fe_t
 ========= ================================ ===================================
 
-The multiplies of stages 4 and 6 sum radix-4 Booth rows in a carry-save tree
-and end in a prefix adder, because synthesis builds a plain multiply as a
-ripple array that misses the 480 MHz clock. The asymmetry is recoded as it
-enters its setup register, and stage 5 hands y to stage 6 as Booth digits.
-The results equal those of the formulas in the table bit for bit.
+The multiplies of stages 4 and 6 are radix-4 Booth multiply-adds of the
+common arithmetic library (wgx_booth_mul) that end in a prefix adder
+(wgx_add_fast), because synthesis builds a plain multiply as a ripple array
+that misses the 480 MHz clock. The asymmetry and y are held as plain values,
+and the multiplier recodes them. The results equal those of the formulas in
+the table bit for bit.
 
 DC Offset Loop
 --------------
@@ -130,16 +131,16 @@ sample's products with the two parts are registered apart, so that each
 product ends in an adder of about half the length of a whole tap product.
 The third stage sums the low and the high products of four taps separately,
 and the last stage adds the six sums in a carry-save tree that ends in a
-carry-select adder. The total is 24 bits wide, enough for 512 times the
+prefix adder. The total is 24 bits wide, enough for 512 times the
 largest sum of tap magnitudes (5,712, of h_2). A saturation is built only
 where the taps can reach its limit, which the present taps never do. The
 sub-filter outputs and their latency are those of one product per tap.
 
-Each Horner step ends in a prefix adder. The first and last steps sum Booth
-rows of their own width with the sign bit inverted, and a constant replaces
-the sign extensions. The constant of the last step is added to v_0 with the
-rounding a step ahead, and that of the first step takes the place of its
-first row, which is zero because mu enters at eight bits.
+Each Horner step is a Booth multiply-add of the common library whose rows
+keep their own width with the sign bit inverted and a constant row for the
+sign extensions. The first step forms its product two bits narrower,
+because mu enters at eight bits, and shifts it back. The rounding constant
+of the last step is added to v_0 a step ahead.
 
 The main bank picks v_3 and v_2 of each lane in the NCO's own cycle, from
 the block the NCO works on (v_next_r, which moves to v_this_r at the same
@@ -159,12 +160,11 @@ third multiplies. This costs 0.2 dB at 3.6 Gb/s + 0.2 % and 0.3 dB at
 both, so the interpolator stays exact at DC.
 
 Every Horner stage sums the radix-4 Booth rows of its multiply and its
-sub-filter in a carry-save tree of four full-adder levels and ends in a
-carry-select adder. The second and third stages take Booth digits recoded
-from mu a stage earlier, and the rounding constant of the third stage is
-added to v_0 in the second. The third stage checks both high halves of its
-adder for the range of tsamp_t before the low carry picks one, so only a
-select follows the low adder. The results of the first and second stages are
+sub-filter in a carry-save tree and ends in a prefix adder. Each stage
+recodes mu from its own register. The third stage ends in the saturating
+pair adder (wgx_add_clip), which checks both high halves for the range of
+tsamp_t before the low carry picks one, so only a select follows the low
+adder. The results of the first and second stages are
 held at 15 and 16 bits, the range that the sub-filters of a 10-bit sample
 can reach (at most 8,312 and 25,058 in their last bits), and the widths are
 derived from the taps. For sub-filter words in that range the samples are
