@@ -4,28 +4,39 @@
 
 WGX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-export DESIGN_NAME        = wgx_dsa
-export DESIGN_NICKNAME    = wgx_dsa
-export PLATFORM           = asap7
+export DESIGN_NAME        ?= wgx_dsa
+export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
+export PLATFORM            = asap7
 
-export VERILOG_FILES      = $(shell $(WGX_ROOT)/tools/flatten_f.sh $(WGX_ROOT) rtl/wgx_dsa.f)
-export SDC_FILE           = $(WGX_ROOT)/syn/wgx_dsa.sdc
-export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES       = $(shell $(WGX_ROOT)/tools/flatten_f.sh $(WGX_ROOT) rtl/wgx_dsa.f)
+export SDC_FILE            = $(WGX_ROOT)/syn/wgx_dsa.sdc
+export SYNTH_HDL_FRONTEND  = slang
+
+# The layout starts from the netlist of make synth, never from a netlist of
+# the flow's own synthesis.
+export SYNTH_NETLIST_FILES ?= $(WGX_ROOT)/build/synth/$(DESIGN_NAME)/$(DESIGN_NAME).v
 
 # Macros
-export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-                            $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
-                            $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-export MACRO_PLACE_HALO   = 2 2
-export GDS_ALLOW_EMPTY    = fake.*
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                             $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
 
 # Corners
-export CORNER             = WC
-export CORNERS            = WC BC
-export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION   = 40
-export PLACE_DENSITY      = 0.60
+export CORE_UTILIZATION   ?= 40
+export CORE_ASPECT_RATIO  ?= 1
+export PLACE_DENSITY      ?= 0.60
+
+# Timing repair
+# The reset input reaches every control register through one unbuffered net
+# until placement builds its tree, so the floorplan step only removes the
+# buffers of synthesis and leaves the repair to the steps after placement.
+export REMOVE_ABC_BUFFERS ?= 1
