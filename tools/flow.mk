@@ -26,6 +26,12 @@ SYNTH_LINT_OURS   = $(foreach model,$(1),--ours $(model))
 # Synthesis and timing of one top
 SYNTH          := tools/synth.sh
 
+# Layout, sign-off figures, equivalence and gate-level tests
+PNR              := tools/pnr.sh
+PNR_REPORT       := python3 tools/pnr_report.py
+EQUIVALENCE      := tools/eqcheck.sh
+GATES            := tools/gates.sh
+
 # Formal
 SBY              := sby
 
