@@ -200,3 +200,29 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+# ---------------------------------------------------------------------------
+# Layout, equivalence and gate-level tests
+# ---------------------------------------------------------------------------
+# PNR_TOP is any top of SYNTH_TOPS, and its file list is taken from there.
+PNR_TOP    ?= $(TOP)
+PNR_LIST   := $(patsubst $(PNR_TOP):%,%,$(filter $(PNR_TOP):%,$(SYNTH_TOPS)))
+PNR_DIR    := $(BUILD)/pnr/$(PNR_TOP)
+ROUTED     := $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v
+GATE_TESTS ?= measure_basic stream_bits_only scope_near_full
+
+.PHONY: pnr pnr-report eqcheck gates
+
+pnr:
+	@$(if $(PNR_LIST),,echo "pnr: $(PNR_TOP) is not a top of SYNTH_TOPS"; exit 1)
+	@$(PNR) $(PNR_TOP) $(PNR_LIST) $(PNR_DIR)
+
+pnr-report:
+	@$(PNR_REPORT) --check $(PNR_DIR) $(PNR_TOP)
+
+eqcheck:
+	@$(if $(PNR_LIST),,echo "eqcheck: $(PNR_TOP) is not a top of SYNTH_TOPS"; exit 1)
+	@$(EQUIVALENCE) $(PNR_TOP) $(PNR_LIST) $(BUILD)/eqcheck/$(PNR_TOP) $(ROUTED)
+
+gates:
+	@$(GATES) $(GATE_TESTS)
