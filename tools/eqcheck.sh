@@ -55,11 +55,9 @@ netlist=build/synth/$top/$top.v
 
 # eqcheck refuses symbolic links on the path and inputs beside its job, so
 # it runs in the real folder with the inputs one folder below.
-rm -rf "$out_dir"
-mkdir -p "$out_dir/in/lib" "$out_dir/synth"
+mkdir -p "$out_dir"
 work=$(cd "$out_dir" && pwd -P)
 results=$work/results.txt
-: > "$results"
 
 # ---------------------------------------------------------------------------
 # Netlist with stages
@@ -78,12 +76,22 @@ else
 fi
 [[ -f $sdc ]] || fail "no constraints $sdc"
 
-start=$SECONDS
-"$GATESYN" tools/synth_stages.tcl "$top" "$sources" "$sdc" "$out_dir/synth" "$work/in/stages" \
-  > "$work/synth.log" 2>&1 || fail "synthesis with stages failed, see $out_dir/synth.log"
-echo "synthesis with stages $((SECONDS - start)) s" > "$work/times.txt"
-cmp -s "$out_dir/synth/$top.v" "$netlist" \
-  || fail "the netlist synthesized with stages differs from $netlist, so the proof would not cover it"
+# Stages of an earlier run are kept while they belong to the same netlist.
+if [[ -d $work/in/stages && -s $work/synth/$top.v ]] && cmp -s "$work/synth/$top.v" "$netlist"; then
+  find "$work" -mindepth 1 -maxdepth 1 ! -name in ! -name synth -exec rm -rf {} +
+  find "$work/in" -mindepth 1 -maxdepth 1 ! -name stages -exec rm -rf {} +
+else
+  rm -rf "${work:?}"/*
+  mkdir -p "$work/synth"
+  start=$SECONDS
+  "$GATESYN" tools/synth_stages.tcl "$top" "$sources" "$sdc" "$work/synth" "$work/in/stages" \
+    > "$work/synth.log" 2>&1 || fail "synthesis with stages failed, see $out_dir/synth.log"
+  echo "synthesis with stages $((SECONDS - start)) s"
+  cmp -s "$work/synth/$top.v" "$netlist" \
+    || fail "the netlist synthesized with stages differs from $netlist, so the proof would not cover it"
+fi
+mkdir -p "$work/in/lib"
+: > "$results"
 cp "$netlist" "$work/in/synth.v"
 
 # ---------------------------------------------------------------------------
