@@ -21,7 +21,8 @@ corners. The netlist is synthesized first when it is missing. Paths count
 from the repository root.
 
 Environment: PNR_CONFIG (syn/config.mk), PNR_JOBS (4), PNR_TIMEOUT (5400 s),
-PNR_FLOW_ARGS (further VARIABLE=VALUE words for the flow).
+PNR_FLOW_ARGS (further VARIABLE=VALUE words for the flow), PNR_RESUME (1 goes
+on from the stages of an earlier run in OUTDIR).
 Exit status: 0 every target met, 1 a target missed, 2 the layout did not run.
 EOF
   exit 2
@@ -62,10 +63,16 @@ fi
 # ---------------------------------------------------------------------------
 # Flow
 # ---------------------------------------------------------------------------
-rm -rf "$work_home"
+# A resumed run keeps the stages that are done. Make is told that the
+# netlist is old, because otherwise it redoes every stage.
+read -r -a flow_args <<< "${PNR_FLOW_ARGS:-}"
+if [[ ${PNR_RESUME:-0} == 1 && -s $results_dir/1_2_yosys.v ]]; then
+  flow_args+=(-o "$results_dir/1_2_yosys.v" -o "$results_dir/1_2_yosys.sdc")
+else
+  rm -rf "$work_home"
+fi
 mkdir -p "$work_home"
 
-read -r -a flow_args <<< "${PNR_FLOW_ARGS:-}"
 flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$ROOT/$PNR_CONFIG" "WORK_HOME=$work_home"
   "DESIGN_NAME=$top" "SYNTH_NETLIST_FILES=$ROOT/$netlist" "NUM_CORES=$PNR_JOBS"
   "OPENROAD_EXE=$(command -v "$LAYPNR")" "${flow_args[@]}")
@@ -73,8 +80,8 @@ flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$ROOT/$PNR_CONFIG" "WORK_HOME
 printf '%s\n' "${flow[*]}" > "$work_home/flow.cmd"
 start=$SECONDS
 flow_rc=0
-timeout "$PNR_TIMEOUT" "${flow[@]}" finish > "$work_home/flow.log" 2>&1 || flow_rc=$?
-echo "flow $((SECONDS - start)) s, exit $flow_rc" > "$work_home/times.txt"
+timeout "$PNR_TIMEOUT" "${flow[@]}" finish >> "$work_home/flow.log" 2>&1 || flow_rc=$?
+echo "flow $((SECONDS - start)) s, exit $flow_rc" >> "$work_home/times.txt"
 if [[ $flow_rc -ne 0 ]]; then
   grep -E '^\[?(ERROR|Error)|Error [0-9]+' "$work_home/flow.log" | head -10 >&2 || true
   echo "pnr: the flow ended with exit $flow_rc, see $out_dir/flow.log" >&2
