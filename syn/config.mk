@@ -40,3 +40,9 @@ export PLACE_DENSITY      ?= 0.60
 # until placement builds its tree, so the floorplan step only removes the
 # buffers of synthesis and leaves the repair to the steps after placement.
 export REMOVE_ABC_BUFFERS ?= 1
+
+# Hold
+# Hold is repaired with a small margin, because extraction after routing
+# moves the slack of short paths by a few picoseconds.
+export HOLD_SLACK_MARGIN  ?= 10
+export POST_CTS_TCL       ?= $(WGX_ROOT)/syn/post_cts.tcl

@@ -36,6 +36,11 @@ report_tns -min -digits 2
 section "hold wns"
 report_wns -min -digits 2
 
+section "setup worst slack"
+report_worst_slack -max -digits 2
+section "hold worst slack"
+report_worst_slack -min -digits 2
+
 section "setup path"
 report_checks -path_delay max -group_path_count 1 -format full_clock_expanded
 section "hold path"

@@ -1,0 +1,12 @@
+# ---------------------------------------------------------------------------
+# post_cts.tcl  Hold repair with room for more delay cells
+# ---------------------------------------------------------------------------
+
+# The clock uncertainty also applies to hold, so most short paths need a
+# delay cell, and the repair of the step stops at a fifth of the design in
+# new buffers. A second pass with a higher cap finishes the job before
+# global routing.
+estimate_parasitics -placement
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60
+detailed_placement
+check_placement -verbose
