@@ -73,6 +73,8 @@ def main():
         setup_tns = slack(setup_log, "setup tns", "tns")
         hold_wns = slack(hold_log, "hold wns", "wns")
         hold_tns = slack(hold_log, "hold tns", "tns")
+        setup_worst = slack(setup_log, "setup worst slack", "worst slack")
+        hold_worst = slack(hold_log, "hold worst slack", "worst slack")
         area = figure(setup_log, "design area",
                       rf"Design area {NUMBER} um\^2 {NUMBER}% utilization")
         macros = int(figure(setup_log, "macros", r"^macro count (\d+)$").group(1))
@@ -85,8 +87,10 @@ def main():
     rows = [
         ("Setup WNS at WC", f"{setup_wns:.2f} ps", setup_log),
         ("Setup TNS at WC", f"{setup_tns:.2f} ps", setup_log),
+        ("Setup worst slack", f"{setup_worst:.2f} ps", setup_log),
         ("Hold WNS at BC", f"{hold_wns:.2f} ps", hold_log),
         ("Hold TNS at BC", f"{hold_tns:.2f} ps", hold_log),
+        ("Hold worst slack", f"{hold_worst:.2f} ps", hold_log),
         ("Cell area", f"{float(area.group(1)):.1f} um2", setup_log),
         ("Core utilization", f"{float(area.group(2)):.1f} %", setup_log),
         ("Macros", str(macros), setup_log),
