@@ -32,6 +32,13 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export CORE_UTILIZATION   ?= 40
+
+# The eight lane memories of the histogram unit have their pins on M4 along
+# one edge, and at 40 % the router leaves shorts there, so that unit alone
+# gets a larger core.
+ifeq ($(DESIGN_NAME),wgx_histo)
+export CORE_UTILIZATION    = 25
+endif
 export CORE_ASPECT_RATIO  ?= 1
 export PLACE_DENSITY      ?= 0.60
 
