@@ -39,6 +39,12 @@ export CORE_UTILIZATION   ?= 40
 ifeq ($(DESIGN_NAME),wgx_histo)
 export CORE_UTILIZATION    = 25
 endif
+
+# The register file unit has 2,666 ports, which do not fit along the edge
+# of a die at 40 %.
+ifeq ($(DESIGN_NAME),wgx_csr)
+export CORE_UTILIZATION    = 20
+endif
 export CORE_ASPECT_RATIO  ?= 1
 export PLACE_DENSITY      ?= 0.60
 
