@@ -40,7 +40,7 @@ ifeq ($(DESIGN_NAME),wgx_histo)
 export CORE_UTILIZATION    = 25
 endif
 
-# The register file unit has 2,666 ports, which do not fit along the edge
+# The register file unit has over 2,600 port bits, which do not fit along the edge
 # of a die at 40 %.
 ifeq ($(DESIGN_NAME),wgx_csr)
 export CORE_UTILIZATION    = 20
