@@ -32,21 +32,14 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export CORE_UTILIZATION   ?= 40
+export CORE_ASPECT_RATIO  ?= 1
+export PLACE_DENSITY      ?= 0.60
 
-# The eight lane memories of the histogram unit have their pins on M4 along
-# one edge, and at 40 % the router leaves shorts there, so that unit alone
-# gets a larger core.
-ifeq ($(DESIGN_NAME),wgx_histo)
-export CORE_UTILIZATION    = 25
-endif
-
-# The register file unit has over 2,600 port bits, which do not fit along the edge
-# of a die at 40 %.
+# The register file unit has over 2,600 port bits, which do not fit along
+# the edge of a die at 40 %.
 ifeq ($(DESIGN_NAME),wgx_csr)
 export CORE_UTILIZATION    = 20
 endif
-export CORE_ASPECT_RATIO  ?= 1
-export PLACE_DENSITY      ?= 0.60
 
 # Timing repair
 # The reset input reaches every control register through one unbuffered net
