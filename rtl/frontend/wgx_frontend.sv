@@ -317,15 +317,19 @@ module wgx_frontend
   // -------------------------------------------------------------------------
   logic [GACC_W-1:0] gain_r;
   logic [GACC_W-1:0] gain_nxt;
-  logic [GAIN_W-1:0] gain_use_r;
-  fe_t               out_nxt    [LANES];
+  logic [GAIN_W-1:0] gain_use_r[LANES];
+  fe_t               out_nxt   [LANES];
 
   // The gain for the next block is picked a cycle early, the gate's initial
-  // gain for a start block, so the multiply reads a register.
+  // gain for a start block, so the multiply reads a register. Each lane has
+  // its own copy, because one register drove the Booth rows of all eight
+  // multiplies and its fan-out alone missed the clock.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) gain_use_r <= 12'd256;
-    else if (sa_start_r) gain_use_r <= i_ctx.setup.fe_gain;
-    else gain_use_r <= gain_nxt[GACC_W-1:GAIN_FRAC];
+    for (int k = 0; k < LANES; k++) begin
+      if (!i_rst_n) gain_use_r[k] <= 12'd256;
+      else if (sa_start_r) gain_use_r[k] <= i_ctx.setup.fe_gain;
+      else gain_use_r[k] <= gain_nxt[GACC_W-1:GAIN_FRAC];
+    end
   end
 
   for (genvar k = 0; k < LANES; k++) begin : g_gain
@@ -337,7 +341,7 @@ module wgx_frontend
         .B_W(Y_W_FE),
         .P_W(GPROD_W)
     ) u_mul (
-        .i_a     ({1'b0, gain_use_r}),
+        .i_a     ({1'b0, gain_use_r[k]}),
         .i_b     (s3_y_r[k]),
         .i_addend(GPROD_W'(1 << (GAIN_DROP - 1))),
         .o_sum   (sum),
