@@ -434,7 +434,11 @@ Every product is formed in two registered stages, the Booth rows and a
 carry-save tree in the first and a prefix adder in the second, and a state
 machine names the cycle in which each result is used. The drift and the
 preload both multiply the difference e2 - e1, the preload by recip * nco_step
-formed at the gate start, so the preload does not wait for nu. The exact
+formed at the gate start, so the preload does not wait for nu. Both products
+take e2 as it leaves the angle stage. The products of -e1 with recip and
+with recip * nco_step are formed while the second window is summed and
+enter as the addend, together with the term of a wrap of e2 - e1, so the
+sums equal the products of the wrapped difference modulo their width. The exact
 load is formed twice, x in T for its whole turns k and D2 in samples, so no
 multiply follows the wrap. The drift term of D2 is the preload times n,
 because the step equals the period while the loop is off. The products of
@@ -446,17 +450,22 @@ stage, and the cycles it costs against the previous design.
 ===== ================================================= ===========
 Cycle Step                                              Added
 ===== ================================================= ===========
-0     e2, early products in carry-save form             0
-1     e2 - e1, early products summed                    0
-2     early move D1, drift and preload products         1
-3     drift and preload products summed, n predicted    0
-4     shift by the spacing's leading zeros, preload I   0
-5     x and D2 in carry-save form                       0
-6     x and D2 summed, exact move D2                    1
+0     e2, early, drift and preload products             0
+      in carry-save form
+1     early, drift and preload products summed          0
+2     early move D1, shift by the spacing's leading     1
+      zeros, n predicted
+3     preload I, x and D2 in carry-save form            0
+4     x and D2 summed                                   0
+5     exact move D2                                     0
 ===== ================================================= ===========
 
-One cycle carries 7.5 T-samples at 3.6 Gb/s and 4 at 1.92 Gb/s, so each
-load lands one block later than before. The first checked group starts 276
+One cycle carries 7.5 T-samples at 3.6 Gb/s and 4 at 1.92 Gb/s, so the
+early load lands one block later than before, and the exact load lands
+where it did. The preload and the T-sample of n move with the exact load,
+so nu, the preload, e2 P + D1 and the addend of x are the same bit for bit
+as those of the design with the exact load in cycle 6, and n is one block
+shorter. The first checked group starts 276
 T-samples after the gate start (300 bits after the first preamble bit). The
 table gives the first T-sample that each load moves in the gates of
 timing_loop without cycles without samples, and the T-samples of the first
@@ -465,8 +474,8 @@ checked group that still lie before the exact load.
 ============ ============ ============ ==========================
 Rate         Early load   Exact load   Group T-samples before it
 ============ ============ ============ ==========================
-1.92 Gb/s    200          216 to 217   0
-3.6 Gb/s     248          278          2
+1.92 Gb/s    200          212 to 213   0
+3.6 Gb/s     248          270 to 271   0
 ============ ============ ============ ==========================
 
 The early load is skipped, and the exact load applies the whole phase, when
@@ -573,10 +582,10 @@ readback at the target's sampling instants.
 ============ ======= =============== ===============
 Rate         Gates   Residual max    Gates failed
 ============ ======= =============== ===============
-1.92 Gb/s    12      0.027 T         0
+1.92 Gb/s    12      0.023 T         0
 2.56 Gb/s    2       0.020 T         0
-3.0 Gb/s     3       0.019 T         0
-3.6 Gb/s     10      0.027 T         0
+3.0 Gb/s     3       0.020 T         0
+3.6 Gb/s     10      0.028 T         0
 ============ ======= =============== ===============
 
 ================= ========= ================================
@@ -595,20 +604,22 @@ exact load alone it was taken at the free-running phase, which put the
 it.
 
 The unit test timing_phase_sweep runs the same stimulus on two further
-seeds. The table gives its figures. The 2.56 Gb/s + 0.2 % gate of seed 3,
-with cycles without samples, reached 0.029 T before the products of the
-zero-phase start took registered stages and reaches 0.033 T now, so the
-test fails on it. Its first checked group follows the exact load by 45
-T-samples, and the phase after the load was already 0.025 T off before
-the change.
+seeds. The 2.56 Gb/s + 0.2 % gate of seed 3, with cycles without samples,
+reached 0.029 T before the products of the zero-phase start took registered
+stages and reaches 0.033 T now, so the test fails on it. The worst group is
+the first checked group, 51 T-samples after the exact load. With the exact
+load one cycle later the gate reached 0.0325 T, and with the load back in
+its former cycle it reaches 0.0330 T, so the cycle of the load is not the
+cause. The test stops at this gate, and the table gives the figures of the
+21 gates run up to it.
 
 ============ ================= ===================
 Rate         Worst residual    Gates above 0.03 T
 ============ ================= ===================
-1.92 Gb/s    0.025 T           0 of 12
+1.92 Gb/s    0.025 T           0 of 10
 2.56 Gb/s    0.033 T           1 of 2
-3.0 Gb/s     0.012 T           0 of 3
-3.6 Gb/s     0.028 T           0 of 10
+3.0 Gb/s     0.008 T           0 of 1
+3.6 Gb/s     0.028 T           0 of 8
 ============ ================= ===================
 
 The margin of both tests is of the order of the noise, and no change of
@@ -635,8 +646,8 @@ latency. A wider loop is worse. kp_acq 5 from the load to T-sample 512 put
 values.
 
 The windows must end by T-sample 152 at the reset values, because the
-arithmetic from the end of the second window to the exact load takes sixteen
-cycles (119 T at 3.6 Gb/s), and the exact load must land at the start of the
+arithmetic from the end of the second window to the exact load takes fifteen
+cycles (about 112 T at 3.6 Gb/s), and the exact load must land at the start of the
 first checked group at T-sample 276. A functional copy of the unit, with the drift, load
 and preload arithmetic made combinational so that the load lands two cycles
 earlier, was run on the stimulus of timing_loop and on the two runs of the
@@ -688,19 +699,20 @@ group above 0.03 T. The table gives its figures.
 Rate         Offset   Gates  Worst residual  Gates above 0.03 T
 ============ ======== ====== =============== ===================
 1.92 Gb/s    -0.2 %   24     0.022 T         0
-1.92 Gb/s    0        24     0.033 T         1
-1.92 Gb/s    +0.2 %   24     0.033 T         1
-2.7 Gb/s     -0.2 %   24     0.046 T         2
-2.7 Gb/s     0        24     0.037 T         1
+1.92 Gb/s    0        24     0.027 T         0
+1.92 Gb/s    +0.2 %   24     0.024 T         0
+2.7 Gb/s     -0.2 %   24     0.044 T         3
+2.7 Gb/s     0        24     0.038 T         1
 2.7 Gb/s     +0.2 %   24     0.044 T         2
-3.6 Gb/s     -0.2 %   24     0.045 T         4
+3.6 Gb/s     -0.2 %   24     0.045 T         6
 3.6 Gb/s     0        24     0.040 T         4
-3.6 Gb/s     +0.2 %   24     0.075 T         4
+3.6 Gb/s     +0.2 %   24     0.074 T         3
 ============ ======== ====== =============== ===================
 
-The test fails on 19 of its 216 gates, and no gate slips. The design before
-the changes of the zero-phase start section, run on the same stimulus,
-failed on 21 of them. The correction of the early phase for a wrap of
+The test fails on 19 of its 216 gates, and no gate slips. With the exact
+load one cycle later it also failed on 19, two of them at 1.92 Gb/s and 12
+at 3.6 Gb/s. The design before the changes of the zero-phase start section,
+run on the same stimulus, failed on 21 of them. The correction of the early phase for a wrap of
 e2 - e1 lowered the mean residual maximum of the 3.6 Gb/s - 0.2 % gates
 from 0.026 T to 0.020 T. The failing gates are those of the noise of the
 zero-phase start described above, so the target of 0.03 T within 300 T is
@@ -1006,20 +1018,24 @@ shows.
 ============================= ==========================================
 Figure                        Value
 ============================= ==========================================
-Worst slack                   +45.4 ps
-Worst path                    integ_r to integ_r (loop integrator)
-Next paths                    +51.8 ps sub-filter total, +67.3 ps window
-                              sums, +73.6 ps first_negative_r to the
-                              carry-save register of the early turns
-                              (wrap correction), +82.8 ps first Horner
-                              stage
-Cells                         98,703, of them 14,492 registers
+Worst slack                   +33.0 ps
+Worst path                    pick_second_r to the angle stage (window
+                              sums)
+Next paths                    +49.1 ps offset sub-filter total, +53.1 ps
+                              integ_r to the NCO period, +54.0 ps first
+                              Horner stage, +58.9 ps early turns to
+                              residual_t_r (early move and e2 P)
+Cells                         100,370, of them 14,627 registers
 ============================= ==========================================
 
 Every product of the zero-phase start now ends in a register of its own
 (see Zero-Phase Start), from the Booth multiply-add and prefix adder of the
-common library. Before that, the preload product had missed by -142.5 ps
-and the early load by -38.5 ps. The loads leave the zero-phase start as
+common library. The drift and preload products that take e2 from the angle
+stage, with e1 in the addend, moved the exact load one cycle earlier. They
+added 1,667 cells and lowered the worst slack from +45.4 ps (integ_r to
+integ_r) to +33.0 ps, on a path that the change does not touch. Before
+that, the preload product had missed by -142.5 ps and the early load by
+-38.5 ps. The loads leave the zero-phase start as
 moves of D, so that the loop filter does not negate them behind the early
 wrap (-21.5 ps before). The angle stage picks the window sum with a
 register of its own instead of the decode of the complete flags (-32.1 ps

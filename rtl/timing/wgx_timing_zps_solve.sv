@@ -127,7 +127,6 @@ module wgx_timing_zps_solve
     ZPS_MEASURE,
     ZPS_PRODUCT,
     ZPS_ADD,
-    ZPS_SCALE,
     ZPS_PRELOAD,
     ZPS_MULTIPLY,
     ZPS_LOAD,
@@ -138,7 +137,6 @@ module wgx_timing_zps_solve
   logic        [                 1:0] results_r;
   logic signed [             W_W-1:0] first_negative_r;
   logic signed [             W_W-1:0] second_error_r;
-  logic signed [             W_W-1:0] difference_r;
   logic        [             P_W-2:0] period_r;
   logic signed [             P_W-1:0] period_turn_r    [ 1<<K_W];
   logic        [         INDEX_W-1:0] index_history_r  [HISTORY];
@@ -160,11 +158,14 @@ module wgx_timing_zps_solve
   logic                               early_ready_r;
   logic        [                 1:0] early_step_r;
   logic signed [        GAIN_T_W-1:0] ratio_t_r;
-  logic signed [       WRAPPED_W-1:0] early_move_r;
 
   logic signed [             P_W-1:0] period_signed;
   logic signed [       GAIN_FULL_W:0] gain_full;
+  logic signed [    DRIFT_PROD_W-1:0] drift_base;
+  logic signed [    DRIFT_PROD_W-1:0] drift_addend;
   logic signed [    DRIFT_PROD_W-1:0] drift_product;
+  logic signed [      PRE_PROD_W-1:0] pre_base;
+  logic signed [      PRE_PROD_W-1:0] pre_addend;
   logic signed [      PRE_PROD_W-1:0] pre_product;
   logic signed [           E2T_W-1:0] e2t_product;
   logic signed [       PHASE_X_W-1:0] x_product;
@@ -230,15 +231,14 @@ module wgx_timing_zps_solve
   // -------------------------------------------------------------------------
   // Sequence
   // -------------------------------------------------------------------------
-  // Every product stage runs each cycle on inputs that hold still, and the
-  // state names the cycle whose results are used.
+  // Every product stage runs each cycle, and the state names the cycle whose
+  // results are used.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       state_r          <= (i_rst_n && i_enable && i_length != '0) ? ZPS_MEASURE : ZPS_DONE;
       results_r        <= '0;
       first_negative_r <= '0;
       second_error_r   <= '0;
-      difference_r     <= '0;
     end else if (!i_gate) begin
       state_r <= ZPS_IDLE;
     end else begin
@@ -250,14 +250,12 @@ module wgx_timing_zps_solve
               first_negative_r <= -W_W'(i_angle_error);
             end else begin
               second_error_r <= W_W'(i_angle_error);
-              difference_r <= difference;
               state_r <= ZPS_PRODUCT;
             end
           end
         end
         ZPS_PRODUCT:  state_r <= ZPS_ADD;
-        ZPS_ADD:      state_r <= ZPS_SCALE;
-        ZPS_SCALE:    state_r <= ZPS_PRELOAD;
+        ZPS_ADD:      state_r <= ZPS_PRELOAD;
         ZPS_PRELOAD:  state_r <= ZPS_MULTIPLY;
         ZPS_MULTIPLY: state_r <= ZPS_LOAD;
         ZPS_LOAD:     state_r <= ZPS_DONE;
@@ -270,16 +268,55 @@ module wgx_timing_zps_solve
   // Drift and preload
   // -------------------------------------------------------------------------
   // The preload multiplies the difference by recip * step, formed at the
-  // gate start, so that it does not wait on nu.
+  // gate start, so that it does not wait on nu. Both take e2 straight from
+  // the angle stage, with the products of -e1 from the second window's time
+  // and a wrap of e2 - e1 as whole turns in the addend. Modulo the product
+  // width the sums equal the products of the wrapped difference.
+  wgx_timing_zps_mac #(
+      .A_W(W_W),
+      .B_W(SP_RECIP_W + 1),
+      .P_W(DRIFT_PROD_W)
+  ) u_drift_base (
+      .i_clk    (i_clk),
+      .i_a      (first_negative_r),
+      .i_b      ($signed({1'b0, i_sp_recip})),
+      .i_addend ('0),
+      .o_product(drift_base)
+  );
+
+  wgx_timing_zps_mac #(
+      .A_W(W_W),
+      .B_W(PRE_GAIN_W + 1),
+      .P_W(PRE_PROD_W)
+  ) u_preload_base (
+      .i_clk    (i_clk),
+      .i_a      (first_negative_r),
+      .i_b      ($signed({1'b0, gain_full[GAIN_FULL_W-1:GAIN_DROP]})),
+      .i_addend ('0),
+      .o_product(pre_base)
+  );
+
+  always_comb begin
+    drift_addend = drift_base;
+    pre_addend   = pre_base;
+    if (wrap[1]) begin
+      drift_addend -= DRIFT_PROD_W'(i_sp_recip) <<< W_W;
+      pre_addend -= PRE_PROD_W'(gain_full[GAIN_FULL_W-1:GAIN_DROP]) <<< W_W;
+    end else if (wrap[0]) begin
+      drift_addend += DRIFT_PROD_W'(i_sp_recip) <<< W_W;
+      pre_addend += PRE_PROD_W'(gain_full[GAIN_FULL_W-1:GAIN_DROP]) <<< W_W;
+    end
+  end
+
   wgx_timing_zps_mac #(
       .A_W(W_W),
       .B_W(SP_RECIP_W + 1),
       .P_W(DRIFT_PROD_W)
   ) u_drift (
       .i_clk    (i_clk),
-      .i_a      (difference_r),
+      .i_a      (W_W'(i_angle_error)),
       .i_b      ($signed({1'b0, i_sp_recip})),
-      .i_addend ('0),
+      .i_addend (drift_addend),
       .o_product(drift_product)
   );
 
@@ -289,9 +326,9 @@ module wgx_timing_zps_solve
       .P_W(PRE_PROD_W)
   ) u_preload (
       .i_clk    (i_clk),
-      .i_a      (difference_r),
+      .i_a      (W_W'(i_angle_error)),
       .i_b      ($signed({1'b0, gain_full[GAIN_FULL_W-1:GAIN_DROP]})),
-      .i_addend ('0),
+      .i_addend (pre_addend),
       .o_product(pre_product)
   );
 
@@ -338,7 +375,7 @@ module wgx_timing_zps_solve
                         + ((HALF_W'(AHEAD + EARLY) * HALF_W'(four_blocks_r)) >> 1) + half_base_r;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ZPS_SCALE) begin
+    if (state_r == ZPS_ADD) begin
       if (elapsed_half < 0) span_r <= '0;
       else if (elapsed_half > HALF_W'(SPAN_MAX)) span_r <= SPAN_W'(SPAN_MAX);
       else span_r <= SPAN_W'(elapsed_half);
@@ -351,15 +388,11 @@ module wgx_timing_zps_solve
       .P_W(E2T_W)
   ) u_e2t (
       .i_clk    (i_clk),
-      .i_a      (second_error_r),
+      .i_a      (W_W'(i_angle_error)),
       .i_b      (period_signed),
       .i_addend ('0),
       .o_product(e2t_product)
   );
-
-  always_ff @(posedge i_clk) begin
-    residual_t_r <= e2t_product + (E2T_W'(early_move_r) <<< (E2T_FRAC - EARLY_LOAD_FRAC));
-  end
 
   wgx_timing_zps_mac #(
       .A_W(NU_USE_W),
@@ -542,7 +575,7 @@ module wgx_timing_zps_solve
       first_in_time_r  <= 1'b0;
       early_ready_r    <= 1'b0;
       early_step_r     <= '0;
-      early_move_r     <= '0;
+      residual_t_r     <= '0;
       residual_error_r <= '0;
     end else begin
       ratio_stage_r <= {ratio_stage_r[RATIO_STAGES-2:0], i_ending};
@@ -554,7 +587,8 @@ module wgx_timing_zps_solve
         early_ready_r <= 1'b1;
       end
       if (early_step_r[1]) begin
-        early_move_r     <= early_go ? early_move : '0;
+        residual_t_r <= e2t_product
+                        + (E2T_W'(early_go ? early_move : '0) <<< (E2T_FRAC - EARLY_LOAD_FRAC));
         residual_error_r <= (W_W + 1)'(second_error_r) - (early_go ? (W_W + 1)'(early_error) : '0);
       end
     end
