@@ -1033,7 +1033,11 @@ Every product of the zero-phase start now ends in a register of its own
 common library. The drift and preload products that take e2 from the angle
 stage, with e1 in the addend, moved the exact load one cycle earlier. They
 added 1,667 cells and lowered the worst slack from +45.4 ps (integ_r to
-integ_r) to +33.0 ps, on a path that the change does not touch. Before
+integ_r) to +33.0 ps, on a path that the change does not touch. A version
+that also took the early load one cycle earlier, by summing every
+whole-turn choice of D1 from the carry-save load while the turns are
+summed, passed timing_loop and missed by -145.7 ps from block_start_r to
+the NCO phase, so it was not kept. That path was not traced. Before
 that, the preload product had missed by -142.5 ps and the early load by
 -38.5 ps. The loads leave the zero-phase start as
 moves of D, so that the loop filter does not negate them behind the early
