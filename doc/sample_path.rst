@@ -926,8 +926,9 @@ timing_slips_drift, 2.7 Gb/s,      60    0                0
 13 dB, drift error 7.5e-4
 ================================== ===== ================ ===========
 
-The slipping gate of timing_slips_high (seed 32, -0.2 %) slips five times
-and reaches 0.49 T near T-sample 850. Its cause was not traced, so
+The slipping gate of timing_slips_high (seed 32, -0.2 %) slips three times
+and reaches 0.49 T near T-sample 3,810 (five times near T-sample 850 with
+the exact load one cycle later). Its cause was not traced, so
 timing_slips_high fails. The gates are a quarter of the length of the slip
 runs above, so slips after about T-sample 4,300 are not counted.
 
