@@ -28,6 +28,8 @@ Test                   Cases
 ====================== ===================================================================
 common_fifo            Random traffic through four FIFO sizes, full and empty, reset
 common_ram             Flop and macro versions of both RAM wrappers, same-address access
+common_arith           Carry-save tree, prefix adder, Booth multiply-add and saturating
+                       pair adder against the plain operators at several widths
 cmdq_csr               Every register, queue full with a pop in the same cycle, abort in
                        every state and in the cycle a command completes, descriptor
                        errors, setup commit rules, counter snapshot reads, W1C against
@@ -40,6 +42,12 @@ timing_loop            T-sample count at both rate ends with offsets of 0.2 %, n
                        corrections near zero phase, residual phase error, loop latency,
                        interpolation error, gaps in the sample stream, reset in a gate
 timing_phase_sweep     Residual phase error over further seeds and mid rates
+timing_residual_sweep  Residual phase error of 216 gates, seeds 101 to 124, at 1.92, 2.7
+                       and 3.6 Gb/s and -0.2 %, 0 and +0.2 %
+timing_slips_low,      Loop slips in 50 gates at 12 dB and 1.92 or 3.6 Gb/s with offsets
+timing_slips_high      of -0.2 % and +0.2 %
+timing_slips_drift     Loop slips in 60 gates at 13 dB and 2.7 Gb/s with a drift error of
+                       7.5e-4 T per T-sample from the zero-phase start
 repack_stream          Random counts, flush at every fill level, reset in a gate
 equalizer_fir          Filter against a model, history reset at gate start
 equalizer_lms          LMS convergence on a known channel
