@@ -252,9 +252,12 @@ module wgx_dma_region
   logic [BEAT_ADDR_W:0] end_beat_r;
 
   always_ff @(posedge i_clk) begin
-    if (calc_r) begin
-      start_beat_r <= {1'b0, addr_r};
-      end_beat_r   <= {1'b0, addr_r} + (BEAT_ADDR_W + 1)'(limit);
+    if (!i_rst_n) begin
+      start_beat_r <= '0;
+      end_beat_r   <= '0;
+    end else if (calc_r) begin
+      start_beat_r <= {1'b0, base_r + BLOCK_W'(offset_r), 4'b0000};
+      end_beat_r   <= {1'b0, base_r + BLOCK_W'(offset_r), 4'b0000} + (BEAT_ADDR_W + 1)'(limit);
     end
   end
 
