@@ -87,10 +87,19 @@ module wgx_dma_formal_core
   // Reset in the first cycle, and at will later when the capture runs
   // alone. Elsewhere a reset in a later cycle is left out, because the
   // registers without reset and the buffer RAMs start free, so every run
-  // after such a reset is a prefix of a run from the first reset.
+  // after such a reset is a prefix of a run from the first reset. Free
+  // windows are taken in the first cycle and the DMA copies them a cycle
+  // later, so with free windows the reset lasts two cycles, as windows are
+  // set up before any command uses them.
+  logic settled_r;
+
   initial started_r = 1'b0;
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-  assign rst_n = started_r && (!ALONE || i_free.rst_n);
+  initial settled_r = 1'b0;
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    settled_r <= started_r;
+  end
+  assign rst_n = (DEEP ? started_r : settled_r) && (!ALONE || i_free.rst_n);
 
   // -------------------------------------------------------------------------
   // Capture client at small size
