@@ -77,9 +77,14 @@ writes the whole register.
 Reset
 =====
 
-The instance has one clock domain and one reset. While i_rst_n is low, and in
-the cycle in which it is sampled low, every control register takes its reset
-value. The table gives what the ports show in reset.
+The instance has one clock domain and one reset. i_rst_n is registered once
+at the port, so every control register takes its reset value at the second
+edge that samples i_rst_n low, and at each edge after it while i_rst_n stays
+low. A reset must therefore hold i_rst_n low for at least two cycles. The
+handshake outputs and o_irq are gated by i_rst_n itself, so they are low in
+every cycle in which i_rst_n is low. The host keeps its own valid signals low
+in reset, as AXI requires. The table gives what the ports and the state show
+in reset.
 
 ======================= ==================================================
 Port or state           In reset
@@ -523,9 +528,9 @@ Pop by the dispatcher in cycle w or w + 1   A push is judged against the fill le
 End of a command met in cycle w + 1 or      The command keeps its own status under an
 earlier                                     abort. An end met in cycle w + 2 or later
                                             gives ABORTED
-i_rst_n sampled low at the end of cycle     The push or abort is lost with the rest of
-w + 1                                       the state, although its B response may have
-                                            been presented in that cycle
+i_rst_n low in cycle w + 1                  The B response is not presented, as bvalid
+                                            is low while i_rst_n is low, and the push
+                                            or abort is lost with the rest of the state
 =========================================== ==============================================
 
 The validation rules are listed below. The first failing rule gives the cause

@@ -119,27 +119,62 @@ module wgx_dsa
   cblk_t                            cblk;
 
   // -------------------------------------------------------------------------
+  // Reset register
+  // -------------------------------------------------------------------------
+  // The reset port drives this one register, so that the reset tree starts
+  // behind the clock tree and its paths meet hold without delay on every
+  // control register.
+  logic                             rst_n;
+
+  always_ff @(posedge i_clk) begin
+    rst_n <= i_rst_n;
+  end
+
+  // Handshakes and the interrupt follow the reset port itself, so that both
+  // AXI ports are quiet from the first cycle of a reset although the registers
+  // behind them take it one cycle later.
+  logic axil_awready;
+  logic axil_wready;
+  logic axil_bvalid;
+  logic axil_arready;
+  logic axil_rvalid;
+  logic irq;
+  logic axi_awvalid;
+  logic axi_wvalid;
+  logic axi_bready;
+
+  assign o_axil_awready = axil_awready && i_rst_n;
+  assign o_axil_wready  = axil_wready && i_rst_n;
+  assign o_axil_bvalid  = axil_bvalid && i_rst_n;
+  assign o_axil_arready = axil_arready && i_rst_n;
+  assign o_axil_rvalid  = axil_rvalid && i_rst_n;
+  assign o_irq          = irq && i_rst_n;
+  assign o_axi_awvalid  = axi_awvalid && i_rst_n;
+  assign o_axi_wvalid   = axi_wvalid && i_rst_n;
+  assign o_axi_bready   = axi_bready && i_rst_n;
+
+  // -------------------------------------------------------------------------
   // Registers, queue and dispatch
   // -------------------------------------------------------------------------
   wgx_csr u_csr (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n),
       .i_axil_awvalid   (i_axil_awvalid),
-      .o_axil_awready   (o_axil_awready),
+      .o_axil_awready   (axil_awready),
       .i_axil_awaddr    (i_axil_awaddr),
       .i_axil_awprot    (i_axil_awprot),
       .i_axil_wvalid    (i_axil_wvalid),
-      .o_axil_wready    (o_axil_wready),
+      .o_axil_wready    (axil_wready),
       .i_axil_wdata     (i_axil_wdata),
       .i_axil_wstrb     (i_axil_wstrb),
-      .o_axil_bvalid    (o_axil_bvalid),
+      .o_axil_bvalid    (axil_bvalid),
       .i_axil_bready    (i_axil_bready),
       .o_axil_bresp     (o_axil_bresp),
       .i_axil_arvalid   (i_axil_arvalid),
-      .o_axil_arready   (o_axil_arready),
+      .o_axil_arready   (axil_arready),
       .i_axil_araddr    (i_axil_araddr),
       .i_axil_arprot    (i_axil_arprot),
-      .o_axil_rvalid    (o_axil_rvalid),
+      .o_axil_rvalid    (axil_rvalid),
       .i_axil_rready    (i_axil_rready),
       .o_axil_rdata     (o_axil_rdata),
       .o_axil_rresp     (o_axil_rresp),
@@ -155,7 +190,7 @@ module wgx_dsa
       .i_queue_count    (queue_count),
       .i_status         (status_word),
       .i_irq_set        (irq_set),
-      .o_irq            (o_irq),
+      .o_irq            (irq),
       .i_counters       (counters),
       .o_windows        (windows),
       .i_ring_wr        (ring_wr),
@@ -167,7 +202,7 @@ module wgx_dsa
 
   wgx_cmd_queue u_cmd_queue (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push      (push),
       .i_push_desc (push_desc),
       .o_full      (queue_full),
@@ -180,7 +215,7 @@ module wgx_dsa
 
   wgx_cmd_ctrl u_cmd_ctrl (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n),
       .i_read_gate      (i_read_gate),
       .i_index          (i_index),
       .i_head_valid     (head_valid),
@@ -219,7 +254,7 @@ module wgx_dsa
   // -------------------------------------------------------------------------
   wgx_frontend u_frontend (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_sample_valid(i_sample_valid),
       .i_sample      (i_sample),
       .i_read_gate   (i_read_gate),
@@ -230,7 +265,7 @@ module wgx_dsa
 
   wgx_timing u_timing (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_fe   (fe),
       .i_ctx  (ctx),
       .i_ted  (yblk),
@@ -241,14 +276,14 @@ module wgx_dsa
 
   wgx_repack u_repack (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_tv   (tv),
       .o_blk  (rblk)
   );
 
   wgx_equalizer u_equalizer (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_blk  (rblk),
       .i_ctx  (ctx),
       .i_chk  (cblk),
@@ -259,7 +294,7 @@ module wgx_dsa
 
   wgx_detector u_detector (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_y    (yblk),
       .i_ctx  (ctx),
       .o_bits (bblk)
@@ -267,7 +302,7 @@ module wgx_dsa
 
   wgx_sync u_sync (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_bits (bblk),
       .i_ctx  (ctx),
       .o_sync (sblk)
@@ -275,7 +310,7 @@ module wgx_dsa
 
   wgx_checker u_checker (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_sync      (sblk),
       .i_ctx       (ctx),
       .i_user_we   (user_we),
@@ -288,7 +323,7 @@ module wgx_dsa
 
   wgx_stats u_stats (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n),
       .i_chk            (cblk),
       .i_err            (eblk),
       .i_ctx            (ctx),
@@ -305,7 +340,7 @@ module wgx_dsa
   // -------------------------------------------------------------------------
   wgx_averager u_averager (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_ctx       (ctx),
       .i_align     (ablk),
       .i_chk       (cblk),
@@ -320,7 +355,7 @@ module wgx_dsa
 
   wgx_capture u_capture (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_ctx         (ctx),
       .i_sample_valid(i_sample_valid),
       .i_sample      (i_sample),
@@ -339,7 +374,7 @@ module wgx_dsa
 
   wgx_stream u_stream (
       .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n  (rst_n),
       .i_ctx    (ctx),
       .i_chk    (cblk),
       .i_cmd    (eng_cmd[ENG_STREAM]),
@@ -351,7 +386,7 @@ module wgx_dsa
 
   wgx_histo u_histo (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_ctx         (ctx),
       .i_sample_valid(i_sample_valid),
       .i_sample      (i_sample),
@@ -373,7 +408,7 @@ module wgx_dsa
 
   wgx_dma u_dma (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n),
       .i_windows       (windows),
       .i_req           (dma_req),
       .o_rsp           (dma_rsp),
@@ -382,7 +417,7 @@ module wgx_dsa
       .o_ring_full     (ring_full),
       .o_record_written(record_written),
       .o_bus_error     (bus_error),
-      .o_axi_awvalid   (o_axi_awvalid),
+      .o_axi_awvalid   (axi_awvalid),
       .i_axi_awready   (i_axi_awready),
       .o_axi_awaddr    (o_axi_awaddr),
       .o_axi_awlen     (o_axi_awlen),
@@ -390,13 +425,13 @@ module wgx_dsa
       .o_axi_awburst   (o_axi_awburst),
       .o_axi_awcache   (o_axi_awcache),
       .o_axi_awprot    (o_axi_awprot),
-      .o_axi_wvalid    (o_axi_wvalid),
+      .o_axi_wvalid    (axi_wvalid),
       .i_axi_wready    (i_axi_wready),
       .o_axi_wdata     (o_axi_wdata),
       .o_axi_wstrb     (o_axi_wstrb),
       .o_axi_wlast     (o_axi_wlast),
       .i_axi_bvalid    (i_axi_bvalid),
-      .o_axi_bready    (o_axi_bready),
+      .o_axi_bready    (axi_bready),
       .i_axi_bresp     (i_axi_bresp)
   );
 
