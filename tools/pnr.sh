@@ -73,6 +73,10 @@ else
 fi
 mkdir -p "$work_home"
 
+# The flow runs in series. Jobs handed down from a parallel make would race
+# its rules for the floorplan constraints and pass the PNR_JOBS limit.
+unset MAKEFLAGS MFLAGS
+
 flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$ROOT/$PNR_CONFIG" "WORK_HOME=$work_home"
   "DESIGN_NAME=$top" "SYNTH_NETLIST_FILES=$ROOT/$netlist" "NUM_CORES=$PNR_JOBS"
   "OPENROAD_EXE=$(command -v "$LAYPNR")" "${flow_args[@]}")
