@@ -41,6 +41,13 @@ ifeq ($(DESIGN_NAME),wgx_csr)
 export CORE_UTILIZATION    = 20
 endif
 
+# The register files of these units are set between the tracks of M5 after
+# they are placed, with M5 kept off their pins, so that the router enters
+# the pins on M4.
+ifneq ($(filter $(DESIGN_NAME),wgx_histo wgx_averager),)
+export POST_MACRO_PLACE_TCL = $(WGX_ROOT)/syn/macro_pin_tracks.tcl
+endif
+
 # Timing repair
 # The reset input reaches every control register through one unbuffered net
 # until placement builds its tree, so the floorplan step only removes the
