@@ -27,11 +27,17 @@ for job in "$@"; do
   reason=${reason_of["$test $sim"]:-${reason_of["$test *"]:-}}
   note=
   if [[ -n $reason ]]; then
+    # Only a run that ended on a failed check is a known failure. A build
+    # error, a time-out or a missing status fails as any other run does.
     if [[ $status == PASS ]]; then
       result=UNEXPECTED-PASS
-    else
+    elif [[ $status == FAIL ]]; then
       result=KNOWN-FAIL
       note="($status: $reason)"
+    else
+      result=$status
+      failed=$((failed + 1))
+      note="see $BUILD_DIR/test/$sim/$test/$seed/run.log"
     fi
   else
     result=$status
