@@ -68,6 +68,8 @@ module wgx_add_clip #(
     );
   end
 
+  // Not counted: assertion reference and X guard, never run without X
+  // verilator coverage_off
   function automatic logic signed [OUT_W-1:0] clip(input logic [WIDTH-1:0] total);
     logic signed [WIDTH-1:0] shifted;
     shifted = $signed(total) >>> SHIFT;
@@ -81,5 +83,6 @@ module wgx_add_clip #(
       assert final (o_value == clip(i_sum + i_carry));
     end
   end
+  // verilator coverage_on
 
 endmodule

@@ -57,10 +57,13 @@ module wgx_add_fast #(
     $error("wgx_add_fast: WIDTH %0d must be at least 1", WIDTH);
   end
 
+  // Not counted: assertion reference and X guard, never run without X
+  // verilator coverage_off
   always_comb begin
     if ((^{i_a, i_b, i_carry}) !== 1'bx) begin
       assert final (o_sum == i_a + i_b + WIDTH'(i_carry));
     end
   end
+  // verilator coverage_on
 
 endmodule

@@ -30,6 +30,8 @@ module wgx_booth_mul #(
   typedef logic [P_W-1:0] word_t;
 
   // Sum of the dropped sign extensions, modulo 2^P_W
+  // Not counted: constant functions, run at elaboration only
+  // verilator coverage_off
   function automatic word_t sign_fix();
     logic [P_W+2*DIGITS+ROW_W-1:0] total;
     total = '0;
@@ -40,6 +42,7 @@ module wgx_booth_mul #(
   function automatic word_t top_negation();
     return word_t'((P_W + TOP_SHIFT + 1)'(1) << TOP_SHIFT);
   endfunction
+  // verilator coverage_on
 
   localparam word_t SIGN_FIX = sign_fix();
   localparam word_t SIGN_FIX_NEGATED = SIGN_FIX + top_negation();
@@ -109,6 +112,8 @@ module wgx_booth_mul #(
     $error("wgx_booth_mul: A_W %0d, B_W %0d or P_W %0d is too small", A_W, B_W, P_W);
   end
 
+  // Not counted: assertion reference and X guard, never run without X
+  // verilator coverage_off
   function automatic word_t multiply_add(input logic signed [A_W-1:0] a,
                                          input logic signed [B_W-1:0] b,
                                          input logic signed [P_W-1:0] addend);
@@ -122,5 +127,6 @@ module wgx_booth_mul #(
       assert final (o_sum + o_carry == multiply_add(i_a, i_b, i_addend));
     end
   end
+  // verilator coverage_on
 
 endmodule

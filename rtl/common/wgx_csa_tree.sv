@@ -12,6 +12,8 @@ module wgx_csa_tree #(
 );
 
   // Rows left after a number of 3:2 levels
+  // Not counted: constant functions, run at elaboration only
+  // verilator coverage_off
   function automatic int rows_after(input int levels);
     int count = ROWS;
     for (int l = 0; l < levels; l++) count = 2 * (count / 3) + count % 3;
@@ -23,6 +25,7 @@ module wgx_csa_tree #(
     while (rows_after(levels) > 2) levels++;
     return levels;
   endfunction
+  // verilator coverage_on
 
   localparam int LEVELS = level_count();
 
@@ -80,6 +83,8 @@ module wgx_csa_tree #(
     $error("wgx_csa_tree: ROWS %0d and WIDTH %0d must be at least 1", ROWS, WIDTH);
   end
 
+  // Not counted: assertion reference and X guard, never run without X
+  // verilator coverage_off
   function automatic logic [WIDTH-1:0] row_total(input logic [ROWS-1:0][WIDTH-1:0] terms);
     logic [WIDTH-1:0] total = '0;
     for (int r = 0; r < ROWS; r++) total += terms[r];
@@ -91,5 +96,6 @@ module wgx_csa_tree #(
       assert final (o_sum + o_carry == row_total(i_rows));
     end
   end
+  // verilator coverage_on
 
 endmodule

@@ -374,8 +374,15 @@ module tb;
   // A sweep counts its failed checks and runs to its last gate.
   task automatic fail(string message);
     failures++;
-    if (sweep_run) $display("sweep check failed: %s", message);
-    else $error("%s", message);
+    if (sweep_run) begin
+      $display("sweep check failed: %s", message);
+    end else begin
+`ifdef TB_COVERAGE
+      // Coverage is written at $finish only, and $error stops the run.
+      $c("Verilated::threadContextp()->coveragep()->write();");
+`endif
+      $error("%s", message);
+    end
   endtask
 
   // Interpolation error against the noise-free channel, through the
