@@ -249,6 +249,8 @@ PNR_LIST   := $(patsubst $(PNR_TOP):%,%,$(filter $(PNR_TOP):%,$(SYNTH_TOPS)))
 PNR_DIR    := $(BUILD)/pnr/$(PNR_TOP)
 ROUTED     := $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v
 GATE_TESTS ?= measure_basic stream_bits_only scope_near_full
+# EQ_ROUTED=0 proves the synthesized netlist alone, for a top without layout.
+EQ_ROUTED  ?= 1
 
 .PHONY: pnr pnr-report eqcheck gates
 
@@ -261,7 +263,7 @@ pnr-report:
 
 eqcheck:
 	@$(if $(PNR_LIST),,echo "eqcheck: $(PNR_TOP) is not a top of SYNTH_TOPS"; exit 1)
-	@$(EQUIVALENCE) $(PNR_TOP) $(PNR_LIST) $(BUILD)/eqcheck/$(PNR_TOP) $(ROUTED)
+	@$(EQUIVALENCE) $(PNR_TOP) $(PNR_LIST) $(BUILD)/eqcheck/$(PNR_TOP) $(if $(filter 1,$(EQ_ROUTED)),$(ROUTED))
 
 gates:
 	@$(GATES) $(GATE_TESTS)
