@@ -718,6 +718,57 @@ from 0.026 T to 0.020 T. The failing gates are those of the noise of the
 zero-phase start described above, so the target of 0.03 T within 300 T is
 not met at this SNR in about one gate in eleven.
 
+The error was split by rate with the group means of every gate at fixed
+T-samples. The loop starts 12 cycles after the exact load, at T-sample 360
+at 3.6 Gb/s, so every group up to there carries the load alone. The rms of
+the group means over the 72 gates of a rate was 0.015 T at T-sample 288 at
+2.7 Gb/s, and 0.018 T at T-sample 288 and 0.021 T at T-sample 352 at
+3.6 Gb/s, with means below 0.003 T. The worst group of every failing gate
+lies between T-samples 276 and 388. Between the load and the loop start the
+error of a failing gate grows by up to 0.003 T a group, which is the drift
+error of the preload. That error had an rms of 0.007 % of nco_step (7e-5 T
+a T-sample) and a maximum of 0.020 %. A floating-point model of the test's
+channel with ideal interpolation gives a phase noise of 0.0048 T for one
+48 T window, and the two-window extrapolation to T-sample 284 multiplies it
+by 3.1, to 0.015 T.
+
+The exact load must land by T-sample 270 at 3.6 Gb/s and the early load
+before the sync mark at T-sample 256, so the second window cannot end after
+T-sample 152. Over T-samples 284 to 360, a least-squares line through any
+placement of two equal windows before T-sample 152 lowers the error by 6 %
+at best (windows of 52 T at 0 and 100), and a line through every T-sample
+from 8 to 152 by 6 % as well. Each cycle taken off the load path would let
+the windows end 7.5 T later and lower it by a further 6 to 8 %.
+
+A third window of 48 T, from T-sample 152 to 200 on the same accumulator as
+the first, was tried on the two-window loads. Its phase against the loaded
+line, d3 = e3 - e2 - nu * zps_len, gave a fine load of the phase and the
+integrator 6 to 12 cycles after the exact load. It lowered the rms of the
+group means after it from 0.021 T to 0.013 T at 3.6 Gb/s and the preload
+error from 0.0077 % to 0.0052 %, as the line through the three windows
+predicts. The fine load, however, lands at T-sample 308 at 3.6 Gb/s, after
+the first checked groups, and the errors in flight across it must be
+ignored for another loop latency, which starts the loop at T-sample 400
+instead of 360. The table gives the runs of this change and of a shorter
+loop blank, none of which was kept.
+
+=============================================== ============== ======================
+Change                                          Residual sweep Other unit tests
+=============================================== ============== ======================
+Third window, gain of e1 and e3 alone           16 of 216      timing_loop fails,
+                                                               0.030 T at 2.56 Gb/s
+Third window, line through all three windows    13 of 216      timing_loop fails,
+                                                               0.042 T at 3.6 Gb/s
+Third window without the loop blank             32 of 216      timing_loop fails
+Third window, integrator only                   18 of 216      timing_slips_high
+                                                               still slips
+Loop blank after the early load only            22 of 216      11 of 72 at 3.6 Gb/s,
+                                                               10 of 72 at 2.7 Gb/s
+=============================================== ============== ======================
+
+The target therefore needs a shorter path from the second window to the
+loads or a longer preamble, and the present design keeps the two windows.
+
 Offset Stream and Pass
 ----------------------
 
@@ -928,9 +979,41 @@ timing_slips_drift, 2.7 Gb/s,      60    0                0
 
 The slipping gate of timing_slips_high (seed 32, -0.2 %) slips three times
 and reaches 0.49 T near T-sample 3,810 (five times near T-sample 850 with
-the exact load one cycle later). Its cause was not traced, so
-timing_slips_high fails. The gates are a quarter of the length of the slip
-runs above, so slips after about T-sample 4,300 are not counted.
+the exact load one cycle later), so timing_slips_high fails. The gates are a
+quarter of the length of the slip runs above, so slips after about T-sample
+4,300 are not counted.
+
+The trace of that gate shows the drift case of the Loop Slips section. The
+preload set the integrator to 0.137 % of nco_step against the 0.200 % of the
+channel, a drift error of 6.3e-4 T a T-sample. At 12 dB the preload error of
+the 50 gates had an rms of 0.024 % and this gate had the largest, 2.6 times
+the rms. The phase left the loads 0.16 T early and reached 0.19 T by the
+loop start at T-sample 360. With the gear on, the phase still slid by 0.03
+to 0.07 T every 64 T-samples and passed 0.3 T near T-sample 680, while the
+integrator stayed between 0.124 % and 0.145 % for the rest of the gate. The
+phase then turned by about 8e-4 T a T-sample to the gate end. The gear
+doubles both gains, and the table lists the factors tried in its place,
+none of which removes the slip.
+
+=========================================== ================= ==================
+Change                                      timing_slips_high timing_slips_drift
+=========================================== ================= ==================
+None (design)                               1 gate            0, worst 0.22 T
+Integral gain times 4 in the gear           1 gate            0, worst 0.25 T
+Integral gain times 8 in the gear, 3.6 Gb/s 2 gates           0, worst 0.22 T
+Proportional gain times 4 in gear, 3.6 Gb/s 1 gate            0, worst 0.22 T
+Both gains times 4 in the gear, 3.6 Gb/s    3 gates           0, worst 0.22 T
+Proportional gain times 4 in the gear       1 gate            11 gates
+Third window of the residual sweep          1 gate (another)  0, worst 0.23 T
+=========================================== ================= ==================
+
+The loop at 3.6 Gb/s is bound by its latency of 90 T, so higher gains ring,
+and four times the proportional gain at every rate also slipped one gate of
+timing_slips_low. The third window lowers the rms of the integrator's drift
+error at 12 dB from 0.023 % to 0.020 % at T-sample 400, but its largest
+error moves to another gate and grows to 0.091 %. Clipping d3 to 0.04 T
+removed that slip, while 0.02 T and 0.06 T did not, so the clip was taken
+as a property of this seed and not kept.
 
 SNR Floor
 ---------
