@@ -144,16 +144,23 @@ module tb;
   // -------------------------------------------------------------------------
   // Ports are judged from the second cycle of reset, as a reset takes effect
   // at the first edge that samples it.
+  // A test that sets reset_strict has them judged in every cycle with
+  // i_rst_n low, the first included, and the AXI4 valid signals as well.
   logic rst_n_seen;
-  initial rst_n_seen = 1'b1;
+  bit   reset_strict;
+  initial begin
+    rst_n_seen   = 1'b1;
+    reset_strict = 1'b0;
+  end
 
   always @(posedge clk) begin
     rst_n_seen <= rst_n;
-    if (!rst_n && !rst_n_seen) begin
+    if (!rst_n && (!rst_n_seen || reset_strict)) begin
       if (host.awready || host.wready || host.arready) fail("AXI4-Lite READY high in reset");
       if (host.bvalid || host.rvalid) fail("AXI4-Lite response valid in reset");
       if (axi_bready) fail("AXI4 BREADY high in reset");
       if (irq) fail("o_irq high in reset");
+      if (reset_strict && (axi_awvalid || axi_wvalid)) fail("AXI4 AWVALID or WVALID high in reset");
     end else if (rst_n && rst_n_seen && !axi_bready) begin
       fail("AXI4 BREADY low out of reset");
     end
@@ -592,6 +599,219 @@ module tb;
   endtask
 
   // -------------------------------------------------------------------------
+  // Host steps placed on exact cycles
+  // -------------------------------------------------------------------------
+  // Ready and valid are sampled in the active region of an edge, where they
+  // still hold their values of the cycle that edge closes.
+  longint timed_write_cycle;
+  initial timed_write_cycle = -1;
+
+  // AW, W and BREADY offered for the next edge only
+  task automatic write_now(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                           input logic [1:0] expected);
+    bit         taken;
+    logic [1:0] response;
+    host.write_offer(address, data, taken);
+    if (!taken) begin
+      fail($sformatf("write %03h offered for cycle %0d only was not taken", address, cycle));
+      return;
+    end
+    host.finish_write(response);
+    if (response !== expected) begin
+      fail($sformatf(
+           "write %03h = %08h answered %0d, expected %0d", address, data, response, expected));
+    end else begin
+      pass_check();
+    end
+  endtask
+
+  // AR and RREADY offered for the next edge only
+  task automatic read_now(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] expected,
+                          input logic [31:0] mask, input logic [1:0] expected_response);
+    bit taken;
+    host.araddr  <= address;
+    host.arvalid <= 1'b1;
+    host.rready  <= 1'b1;
+    @(posedge clk);
+    taken = host.arready;
+    host.arvalid <= 1'b0;
+    if (!taken) begin
+      host.rready <= 1'b0;
+      fail($sformatf("read %03h offered for cycle %0d only was not taken", address, cycle));
+      return;
+    end
+    do @(posedge clk); while (!host.rvalid);
+    host.rready <= 1'b0;
+    if (host.rresp !== expected_response || (host.rdata & mask) !== (expected & mask)) begin
+      fail($sformatf(
+           "read %03h = %08h resp %0d, expected %08h mask %08h resp %0d",
+           address,
+           host.rdata,
+           host.rresp,
+           expected,
+           mask,
+           expected_response
+           ));
+    end else begin
+      pass_check();
+    end
+  endtask
+
+  // AW, W and BREADY at once. The gap to the previous timed write is
+  // logged, and a write accepted before cycle w + 2 of that one fails.
+  task automatic write_timed(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                             input logic [1:0] expected);
+    logic [1:0] response;
+    longint     previous = timed_write_cycle;
+    axil_write(address, data, response, 1'b1);
+    timed_write_cycle = longint'(host.last_write_cycle);
+    $display("tb: timed write %03h at cycle %0d, w + %0d of the previous", address,
+             timed_write_cycle, timed_write_cycle - previous);
+    if (previous >= 0 && timed_write_cycle - previous < 2) begin
+      fail($sformatf("write %03h accepted in cycle w + %0d of the previous write", address,
+                     timed_write_cycle - previous));
+    end else if (response !== expected) begin
+      fail($sformatf(
+           "write %03h = %08h answered %0d, expected %0d", address, data, response, expected));
+    end else begin
+      pass_check();
+    end
+  endtask
+
+  // A timed write, and a read whose AR is offered for cycle w + offset of
+  // that write (with AW and W for offset 0). The read must return the value
+  // before the write if its AR handshake lands in cycle w + 1 or earlier.
+  task automatic write_then_read(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                                 input logic [1:0] expected, input logic [AXIL_ADDR_W-1:0] read_address,
+                                 input int offset, input logic [31:0] value_before,
+                                 input logic [31:0] value_after, input logic [31:0] mask,
+                                 input logic [1:0] expected_read);
+    bit          address_done = 1'b0;
+    bit          data_done = 1'b0;
+    bit          read_sent = 1'b0;
+    bit          write_answered = 1'b0;
+    bit          read_answered = 1'b0;
+    longint      write_cycle = -1;
+    longint      read_cycle = -1;
+    longint      distance;
+    logic [ 1:0] response;
+    logic [ 1:0] read_response;
+    logic [31:0] read_data;
+    logic [31:0] want;
+    host.awaddr  <= address;
+    host.wdata   <= data;
+    host.awvalid <= 1'b1;
+    host.wvalid  <= 1'b1;
+    host.bready  <= 1'b1;
+    host.araddr  <= read_address;
+    host.rready  <= 1'b1;
+    if (offset <= 0) begin
+      host.arvalid <= 1'b1;
+      read_sent = 1'b1;
+    end
+    while (!(write_answered && read_answered)) begin
+      @(posedge clk);
+      if (host.bvalid && host.bready && write_cycle >= 0) begin
+        write_answered = 1'b1;
+        response = host.bresp;
+        host.bready <= 1'b0;
+      end
+      if (host.rvalid && host.rready && read_cycle >= 0) begin
+        read_answered = 1'b1;
+        read_response = host.rresp;
+        read_data = host.rdata;
+        host.rready <= 1'b0;
+      end
+      if (host.awvalid && host.awready) begin
+        address_done = 1'b1;
+        host.awvalid <= 1'b0;
+      end
+      if (host.wvalid && host.wready) begin
+        data_done = 1'b1;
+        host.wvalid <= 1'b0;
+      end
+      if (host.arvalid && host.arready) begin
+        read_cycle = cycle;
+        host.arvalid <= 1'b0;
+      end
+      if (address_done && data_done && write_cycle < 0) write_cycle = cycle;
+      if (write_cycle >= 0 && !read_sent && cycle + 1 >= write_cycle + offset) begin
+        host.arvalid <= 1'b1;
+        read_sent = 1'b1;
+      end
+    end
+    host.last_write_cycle = longint'(write_cycle);
+    timed_write_cycle = write_cycle;
+    distance = read_cycle - write_cycle;
+    want = (distance <= 1) ? value_before : value_after;
+    $display("tb: write %03h in cycle w, read %03h with its AR in cycle w + %0d (%0d asked)",
+             address, read_address, distance, offset);
+    if (response !== expected) begin
+      fail($sformatf(
+           "write %03h = %08h answered %0d, expected %0d", address, data, response, expected));
+    end else if (read_response !== expected_read || (read_data & mask) !== (want & mask)) begin
+      fail($sformatf(
+           "read %03h with AR in cycle w + %0d = %08h resp %0d, expected %08h mask %08h resp %0d",
+           read_address,
+           distance,
+           read_data,
+           read_response,
+           want,
+           mask,
+           expected_read
+           ));
+    end else begin
+      pass_check();
+    end
+  endtask
+
+  // AW and W offered until taken, BREADY left low so the response stays
+  // unanswered; the step ends at the handshake edge.
+  task automatic write_hold(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data);
+    bit address_done = 1'b0;
+    bit data_done = 1'b0;
+    host.awaddr  <= address;
+    host.wdata   <= data;
+    host.awvalid <= 1'b1;
+    host.wvalid  <= 1'b1;
+    host.bready  <= 1'b0;
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (host.awvalid && host.awready) begin
+        address_done = 1'b1;
+        host.awvalid <= 1'b0;
+      end
+      if (host.wvalid && host.wready) begin
+        data_done = 1'b1;
+        host.wvalid <= 1'b0;
+      end
+    end
+    $display("tb: write %03h accepted in cycle %0d, response left unanswered", address, cycle);
+    pass_check();
+  endtask
+
+  task automatic read_hold(input logic [AXIL_ADDR_W-1:0] address);
+    host.araddr  <= address;
+    host.arvalid <= 1'b1;
+    host.rready  <= 1'b0;
+    do @(posedge clk); while (!host.arready);
+    host.arvalid <= 1'b0;
+    $display("tb: read %03h accepted in cycle %0d, response left unanswered", address, cycle);
+    pass_check();
+  endtask
+
+  // No AXI4-Lite response presented for the given cycles
+  task automatic check_quiet(input int cycles);
+    bit seen = 1'b0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (host.bvalid || host.rvalid) seen = 1'b1;
+    end
+    if (seen) fail($sformatf("AXI4-Lite response presented within %0d cycles", cycles));
+    else pass_check();
+  endtask
+
+  // -------------------------------------------------------------------------
   // Script
   // -------------------------------------------------------------------------
   logic [63:0] arg[SCRIPT_ARGS];
@@ -847,6 +1067,16 @@ module tb;
           else pass_check();
         end
         "wr_line": write_at_line(longint'(arg[0]), AXIL_ADDR_W'(arg[1]), arg[2][31:0]);
+        "wr_now": write_now(AXIL_ADDR_W'(arg[0]), arg[1][31:0], arg[2][1:0]);
+        "rd_now": read_now(AXIL_ADDR_W'(arg[0]), arg[1][31:0], arg[2][31:0], arg[3][1:0]);
+        "wr_timed": write_timed(AXIL_ADDR_W'(arg[0]), arg[1][31:0], arg[2][1:0]);
+        "wr_rd":
+        write_then_read(AXIL_ADDR_W'(arg[0]), arg[1][31:0], arg[2][1:0], AXIL_ADDR_W'(arg[3]),
+                        int'(arg[4]), arg[5][31:0], arg[6][31:0], arg[7][31:0], arg[8][1:0]);
+        "wr_hold": write_hold(AXIL_ADDR_W'(arg[0]), arg[1][31:0]);
+        "rd_hold": read_hold(AXIL_ADDR_W'(arg[0]));
+        "quiet": check_quiet(int'(arg[0]));
+        "strict_reset": reset_strict = arg[0][0];
         "print": $display("tb: %s", line.substr(6, line.len() - 2));
         "dump": begin
           logic  [AXI_ADDR_W-1:0] address;
