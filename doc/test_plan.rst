@@ -197,6 +197,16 @@ cover_bus_errors             An error response on the first data burst of a scop
 cover_average_bus_error,     A one-phase average ending BUS_ERROR, and one aborted while its
 cover_average_abort_output   output waits for a port that takes nothing
 cover_stream_abort_between   A stream aborted between its gates
+reset_timing                 Two-cycle resets with a write and a read unanswered, in a measured
+                             gate, in a record burst and at a gate rise. Ports low in every
+                             reset cycle, the listed state at its reset values afterwards, a
+                             transfer taken in the first cycle after i_rst_n is sampled high,
+                             the user pattern kept, and a gate open across a reset ignored
+push_abort_timing            QUEUE_STATUS and STATUS read at w to w + 3 of a push or abort,
+                             pushes and staging writes back to back from w + 2, the push that
+                             fills the queue refusing the next, a push right after an abort
+gear_end                     TR_GEAR reset value and mask, measures with gear_end 64 and 4,000
+                             exact against the model
 ============================ ===================================================================
 
 Proofs

@@ -1,0 +1,500 @@
+# ---------------------------------------------------------------------------
+# cases_spec.py  Top-level tests of reset, push timing and the gear
+# ---------------------------------------------------------------------------
+
+import json
+import os
+
+import numpy as np
+
+import channel
+import checker
+import script as scr
+from bench import CUSTOM_TARGET, DRAIN_CYCLES, RECORD_TIMEOUT, Bench
+from cases import RESET_VALUES, check, expect_abort, finish, test, user_pattern
+
+CAPTURE_CLIENT = 1
+CAPTURE_BASE = 0x21_0000_0000
+CAPTURE_SIZE = 0x4000
+QUEUE_MASK = 0x31F
+QUEUE_EMPTY = 0x200
+QUEUE_FULL = 0x110
+BUSY_MASK = 0xEF
+
+# A scope that keeps writing 600 cycles after a gate fall, so that it ends
+# after a measure that ends in that gate
+LATE_POST = 8 * 600
+
+
+# ---------------------------------------------------------------------------
+# Script steps on exact cycles
+# ---------------------------------------------------------------------------
+def address_of(address):
+    return scr.reg_address(address) if isinstance(address, str) else address
+
+
+def wr_now(s, address, data, resp=scr.OKAY):
+    s.add("wr_now", scr.hex_word(address_of(address)), scr.hex_word(data, 32), resp)
+
+
+def rd_now(s, address, value, mask=scr.WORD_MASK, resp=scr.OKAY):
+    s.add("rd_now", scr.hex_word(address_of(address)), scr.hex_word(value, 32),
+          scr.hex_word(mask, 32), resp)
+
+
+def wr_timed(s, address, data, resp=scr.OKAY):
+    s.add("wr_timed", scr.hex_word(address_of(address)), scr.hex_word(data, 32), resp)
+
+
+def wr_rd(s, address, data, read_address, offset, before, after, mask=scr.WORD_MASK,
+          resp=scr.OKAY):
+    s.add("wr_rd", scr.hex_word(address_of(address)), scr.hex_word(data, 32), resp,
+          scr.hex_word(address_of(read_address)), scr.hex_word(offset),
+          scr.hex_word(before, 32), scr.hex_word(after, 32), scr.hex_word(mask, 32), scr.OKAY)
+
+
+def wr_hold(s, address, data):
+    s.add("wr_hold", scr.hex_word(address_of(address)), scr.hex_word(data, 32))
+
+
+def rd_hold(s, address):
+    s.add("rd_hold", scr.hex_word(address_of(address)))
+
+
+def quiet(s, cycles):
+    s.add("quiet", scr.hex_word(cycles))
+
+
+def strict_reset(s, on=True):
+    s.add("strict_reset", int(on))
+
+
+def stage(s, words):
+    """Staging words 0 to 6 of a descriptor, so that word 7 alone pushes it."""
+    for w in range(7):
+        s.wr(scr.REG["QUEUE_WORD0"] + 4 * w, words[w])
+
+
+def queue_level(count):
+    return (count & 0x1F) | ((count == 16) << 8) | ((count == 0) << 9)
+
+
+def capture_window(s):
+    address = scr.REG["DMA_WINDOW0"] + 16 * CAPTURE_CLIENT
+    s.wr(address, CAPTURE_BASE & scr.WORD_MASK)
+    s.wr(address + 4, CAPTURE_BASE >> 32)
+    s.wr(address + 8, CAPTURE_SIZE)
+
+
+def fall_images(bench, build_dir, stimulus, info, name):
+    """ADC probe words of the two cycles ending at a gate fall, and the cycle either side.
+
+    The probe cycle of a gate fall holds the gate's last sample, stim line
+    fall_cycle - 1. The neighbours cover the testbench's own one-line lag.
+    """
+    names = []
+    samples = stimulus.samples.astype(np.int64) & 0xFFFF
+    for shift in (0, -1, 1):
+        last = info.fall_cycle - 1 + shift
+        lanes = samples[(last - 1) * channel.LANES:(last + 1) * channel.LANES]
+        words = [int(lanes[2 * k]) | (int(lanes[2 * k + 1]) << 16) for k in range(8)]
+        file = f"{name}_{shift + 1}.hex"
+        scr.write_image(build_dir, file, words)
+        names.append(file)
+    return ",".join(names)
+
+
+# ---------------------------------------------------------------------------
+# Reset
+# ---------------------------------------------------------------------------
+@test
+def reset_timing(build_dir):
+    """Two-cycle resets with responses pending, mid-gate, in a record burst and at a gate rise.
+
+    Ports are judged in every cycle with i_rst_n low. After each reset the
+    queue, the setup, the ring and the counters read their reset values,
+    a transfer offered for the first cycle after i_rst_n is sampled high
+    is taken there, and the user pattern written before the first reset
+    still serves a measure. A gate open across a reset is no gate: a scope
+    armed after the reset in that gate triggers on the fall of the next.
+    """
+    user = user_pattern(1000, seed=31)
+    setup = checker.Setup(custom_target=CUSTOM_TARGET, user_len=len(user))
+    bench = Bench(rate=3.0, pw50=2.5, user=user, setup=setup)
+    s = bench.script
+    first = bench.gate("user", samples=4300, gap_cycles=2500)
+    long_open = bench.gate("prbs7", samples=14000, gap_cycles=600)
+    after_open = bench.gate("prbs7", samples=4300, gap_cycles=3000)
+    rise_in_reset = bench.gate("prbs7", samples=14000, gap_cycles=600)
+    last = bench.gate("user", samples=4300, gap_cycles=600)
+    stimulus, _ = channel.build_stimulus(bench.track)
+    bench.stimulus_override = stimulus
+
+    bits_a = bench.checked_per_gate("user", "epr4", [first])[0] // 2
+    model_a = bench.measure_model("user", "epr4", bits_a, [first])
+    bits_c = bench.checked_per_gate("user", "epr4", [last])[0] // 2
+    model_c = bench.measure_model("user", "epr4", bits_c, [last])
+    registers = bench.channel_registers()
+    registers.update(bench.checker_registers())
+    average_user = scr.descriptor("average", [6, 1 | (1 << 16), 0, 0, 0], cookie=0xA5E)
+
+    def state_after_reset(windows=True):
+        s.rd("ID", 0x57475844)
+        s.rd("CONTROL", 0)
+        s.rd("STATUS", 0, BUSY_MASK)
+        s.rd("IRQ_STATUS", 0)
+        s.rd("IRQ_ENABLE", 0)
+        s.irq(0)
+        s.rd("CHANNEL_ID", 0)
+        for name, value in RESET_VALUES.items():
+            s.rd(name, value)
+        if windows:
+            for offset in range(0, 0x50, 4):
+                if offset % 16 != 12:
+                    s.rd(scr.REG["DMA_WINDOW0"] + offset, 0)
+        s.rd("RING_WR", 0)
+        s.rd("RING_RD", 0)
+        for i in range(checker.COUNTERS):
+            s.rdcnt(i, 0)
+
+    s.timeout(last.fall_cycle + 200000)
+    strict_reset(s)
+
+    s.comment("single-edge offers are taken in normal operation")
+    s.idle(20)
+    wr_now(s, "CHANNEL_ID", 0)
+    rd_now(s, "ID", 0x57475844)
+
+    s.comment("measure A on the user pattern commits USER_LEN 1000, counters nonzero")
+    bench.start()
+    bench.push_measure("user", "epr4", bits_a, cookie=0xA1)
+    s.play()
+    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
+    bench.expect_measure(model_a, 0xA1, "DONE")
+    s.comment("an average without commit_setup validates against the committed USER_LEN")
+    s.push(average_user)
+    s.ring(2, RECORD_TIMEOUT)
+    bench.expect_plain("average", "DESC_ERROR", 0xA5E, cause=7)
+
+    s.comment("state away from reset: shadow setup, SETUP_COMMIT, interrupt, queue, ring")
+    for name, value in RESET_VALUES.items():
+        s.wr(name, value ^ 0x5)
+    s.wr("IRQ_ENABLE", 0x5)
+    s.wr("RING_RD", 2)
+    s.wr("CHANNEL_ID", 0)
+    s.wr("CONTROL", 1)
+    bench.push_measure("prbs7", "epr4", 0, cookie=0xB1, commit=False)
+    bench.push_measure("prbs7", "epr4", 100, cookie=0xB2, commit=False)
+    bench.push_measure("prbs7", "epr4", 100, cookie=0xB3, commit=False)
+    s.rd("QUEUE_STATUS", queue_level(2), QUEUE_MASK)
+    s.rd("STATUS", 0x81, 0x81)
+    s.irq(1)
+
+    s.comment("two-cycle reset in a measured gate with a write and a read unanswered")
+    s.wait_line(long_open.rise_cycle + 300)
+    wr_hold(s, "IRQ_ENABLE", 0x3F)
+    rd_hold(s, "ID")
+    s.reset(2)
+    s.idle(1)
+    rd_now(s, "QUEUE_STATUS", QUEUE_EMPTY)
+    quiet(s, 8)
+    state_after_reset()
+
+    s.comment("a scope armed in the gate open across the reset triggers on the next fall")
+    s.record_ring(16)
+    capture_window(s)
+    s.push(scr.descriptor("scope", [0x10, 8, 8, 0, 0x100], cookie=0xC0))
+    s.ring(1, after_open.fall_cycle + RECORD_TIMEOUT)
+    number = s.next_record()
+    s.expect_head(number, "scope", "DONE", 0xC0)
+    s.rec(number, 59, 8)
+    s.rec(number, 60, 8)
+    s.mem(CAPTURE_BASE, 8, fall_images(bench, build_dir, stimulus, after_open, "fall_next"))
+
+    s.comment("two-cycle reset while a record burst crawls through a slow port")
+    s.axi_ready(3)
+    s.push(scr.descriptor(0, cookie=0xD0))
+    s.idle(40)
+    s.reset(2)
+    s.idle(1)
+    wr_now(s, "IRQ_ENABLE", 0x3F)
+    s.rd("IRQ_ENABLE", 0x3F)
+    s.axi_ready(100)
+    s.wr("IRQ_ENABLE", 0)
+    state_after_reset()
+    s.record_ring(16)
+    s.push(scr.descriptor(0, cookie=0xD1))
+    s.ring(1, RECORD_TIMEOUT)
+    bench.expect_plain(0, "DESC_ERROR", 0xD1, cause=1)
+    s.rd("RING_WR", 1)
+
+    s.comment("two-cycle reset whose first cycle sees the gate rise")
+    s.wait_line(rise_in_reset.rise_cycle)
+    s.reset(2)
+    s.idle(1)
+    rd_now(s, "STATUS", 0, 0x0F)
+    s.record_ring(16)
+    capture_window(s)
+    s.forget(CAPTURE_BASE, CAPTURE_SIZE)
+    s.push(scr.descriptor("scope", [0x10, 8, LATE_POST, 0, 0x2600], cookie=0xC1))
+    s.comment("committed USER_LEN is back at 4,096 although the shadow holds 1000")
+    s.setup(registers)
+    s.push(average_user)
+    s.wr("CONTROL", 1)
+    bench.push_measure("user", "epr4", bits_c, cookie=0xA3, commit=True)
+    s.ring(3, last.fall_cycle + RECORD_TIMEOUT)
+    bench.expect_plain("average", "DESC_ERROR", 0xA5E, cause=5)
+    s.comment("the user pattern written before three resets serves measure C")
+    bench.expect_measure(model_c, 0xA3, "DONE")
+    number = s.next_record()
+    s.expect_head(number, "scope", "DONE", 0xC1)
+    s.rec(number, 59, 8)
+    s.rec(number, 60, LATE_POST)
+    s.mem(CAPTURE_BASE, 8, fall_images(bench, build_dir, stimulus, last, "fall_last"))
+    s.wait_play()
+    bench.notes.update(bits_a=bits_a, bits_c=bits_c)
+    return finish(bench, build_dir)
+
+
+# ---------------------------------------------------------------------------
+# Push and abort timing
+# ---------------------------------------------------------------------------
+@test
+def push_abort_timing(build_dir):
+    """Reads at w to w + 3 of a push or abort, pushes and staging writes back to back.
+
+    Without gates every measure stays armed, so the primary engine holds
+    the queue behind it. Pushes and staging writes are timed writes, each
+    offered in the cycle after the previous response, which is cycle w + 2
+    of the previous write when the response comes in cycle w + 1.
+    """
+    bench = Bench()
+    s = bench.script
+    s.timeout(400000)
+    s.record_ring(64)
+
+    def head(opcode, cookie):
+        return scr.descriptor(opcode, cookie=cookie)[0]
+
+    measure = scr.descriptor("measure", scr.measure_words("prbs7", "epr4", 0), cookie=0x600)
+    stage(s, measure)
+
+    s.comment("STATUS of a push and an abort read at w and w + 1")
+    wr_rd(s, "QUEUE_WORD7", 0, "STATUS", 0, 0x0, 0x0, 0x0F)
+    s.idle(20)
+    s.rd("STATUS", 0x1, 0x0F)
+    s.wr("QUEUE_WORD0", head("abort", 0x6A0))
+    wr_rd(s, "QUEUE_WORD7", 0, "STATUS", 1, 0x1, 0x1, 0x0F)
+    s.ring(2, RECORD_TIMEOUT)
+    bench.expect_plain("measure", "ABORTED", 0x600)
+    expect_abort(bench, 0x6A0)
+    s.wr("QUEUE_WORD0", head("measure", 0x601))
+    wr_rd(s, "QUEUE_WORD7", 0, "STATUS", 1, 0x0, 0x0, 0x0F)
+    s.idle(20)
+    s.wr("QUEUE_WORD0", head("abort", 0x6A1))
+    wr_rd(s, "QUEUE_WORD7", 0, "STATUS", 0, 0x1, 0x1, 0x0F)
+    s.ring(4, RECORD_TIMEOUT)
+    bench.expect_plain("measure", "ABORTED", 0x601)
+    expect_abort(bench, 0x6A1)
+
+    s.comment("QUEUE_STATUS read at w to w + 3 of pushes behind an armed measure")
+    s.wr("QUEUE_WORD0", head("measure", 0x602))
+    s.wr("QUEUE_WORD7", 0)
+    s.idle(20)
+    s.rd("QUEUE_STATUS", queue_level(0), QUEUE_MASK)
+    queued = []
+    for offset in range(4):
+        cookie = 0x611 + offset
+        s.wr("QUEUE_WORD0", head("measure", cookie))
+        wr_rd(s, "QUEUE_WORD7", 0, "QUEUE_STATUS", offset, queue_level(offset),
+              queue_level(offset + 1), QUEUE_MASK)
+        queued.append(cookie)
+    s.rd("QUEUE_STATUS", queue_level(4), QUEUE_MASK)
+
+    s.comment("staging word 0 rewritten at w + 2 of each push, the push that fills refuses the next")
+    s.wr("QUEUE_WORD0", head("measure", 0x615))
+    for cookie in range(0x615, 0x621):
+        wr_timed(s, "QUEUE_WORD7", 0)
+        queued.append(cookie)
+        if cookie != 0x620:
+            wr_timed(s, "QUEUE_WORD0", head("measure", cookie + 1))
+    wr_rd(s, "QUEUE_WORD7", 0, "IRQ_STATUS", 1, 0x2, 0x2, 0x2, resp=scr.SLVERR)
+    s.rd("QUEUE_STATUS", QUEUE_FULL, QUEUE_MASK)
+    s.rd("IRQ_STATUS", 0x2, 0x2)
+
+    s.comment("abort of a full queue, QUEUE_STATUS at w + 1, cookie rewritten at w + 2")
+    s.wr("QUEUE_WORD0", head("abort", 0x6AB))
+    wr_rd(s, "QUEUE_WORD7", 0, "QUEUE_STATUS", 1, QUEUE_FULL, QUEUE_FULL, QUEUE_MASK)
+    wr_timed(s, "QUEUE_WORD0", head("measure", 0x6EE))
+    s.ring(4 + 18, RECORD_TIMEOUT)
+    bench.expect_plain("measure", "ABORTED", 0x602)
+    for cookie in queued:
+        bench.expect_plain("measure", "FLUSHED", cookie)
+    expect_abort(bench, 0x6AB)
+    s.rd("QUEUE_STATUS", queue_level(0), QUEUE_MASK)
+
+    s.comment("a push at w + 4 of an abort is not flushed and runs as usual")
+    s.wr("QUEUE_WORD0", head("measure", 0x630))
+    s.wr("QUEUE_WORD7", 0)
+    s.idle(20)
+    s.wr("QUEUE_WORD0", head("measure", 0x631))
+    s.wr("QUEUE_WORD7", 0)
+    s.rd("QUEUE_STATUS", queue_level(1), QUEUE_MASK)
+    s.wr("QUEUE_WORD0", head("abort", 0x6AC))
+    wr_timed(s, "QUEUE_WORD7", 0)
+    wr_timed(s, "QUEUE_WORD0", head("measure", 0x632))
+    wr_timed(s, "QUEUE_WORD7", 0)
+    s.ring(22 + 3, RECORD_TIMEOUT)
+    bench.expect_plain("measure", "ABORTED", 0x630)
+    bench.expect_plain("measure", "FLUSHED", 0x631)
+    expect_abort(bench, 0x6AC)
+    s.idle(100)
+    s.rd("STATUS", 0x1, 0x0F)
+    s.rd("RING_WR", 25)
+    s.wr("QUEUE_WORD0", head("abort", 0x6AD))
+    s.wr("QUEUE_WORD7", 0)
+    s.ring(27, RECORD_TIMEOUT)
+    bench.expect_plain("measure", "ABORTED", 0x632)
+    expect_abort(bench, 0x6AD)
+    s.rd("QUEUE_STATUS", queue_level(0), QUEUE_MASK)
+
+    s.comment("aborts swept across the cycle in which a measure reaches its bits")
+    abort_sweep(bench, build_dir)
+    return finish(bench, build_dir)
+
+
+# Abort lines from the line of the ending bit's samples. The end condition
+# is met a pipeline latency after that line, which the interface does not
+# give, so a coarse span finds it and a span of single cycles crosses it.
+SWEEP_COARSE = (150, 200, 400, 450)
+SWEEP_FINE = tuple(range(280, 304))
+
+
+def abort_sweep(bench, build_dir):
+    s = bench.script
+    offsets = sorted(SWEEP_COARSE + SWEEP_FINE)
+    infos = [bench.gate("prbs7", samples=4300, gap_cycles=1200) for _ in offsets]
+    times = bench.track.bit_times()
+    plan = []
+    values = bench.channel_registers()
+    values.update(bench.checker_registers())
+    s.setup(values)
+    s.wr("CONTROL", 1)
+    s.play()
+    for k, (offset, info) in enumerate(zip(offsets, infos)):
+        checked = bench.checked_per_gate("prbs7", "epr4", [info])[0]
+        bits = checked // 2
+        model = bench.measure_model("prbs7", "epr4", bits, [info])
+        probe = checker.Measure(bench.setup, "prbs7", "epr4", 0)
+        probe.gate(bench.detected(info))
+        first_checked = info.data_bit + (probe.counter("BITS") - checked)
+        end_line = int(times[first_checked + bits - 1] // channel.LANES)
+        cookie = 0x640 + k
+        if k:
+            s.wait_line(infos[k - 1].fall_cycle + DRAIN_CYCLES // 3)
+        bench.push_measure("prbs7", "epr4", bits, cookie=cookie, commit=k == 0)
+        s.wr("QUEUE_WORD0", scr.descriptor("abort", cookie=0x6C0 + k)[0])
+        s.wait_line(end_line + offset)
+        wr_timed(s, "QUEUE_WORD7", 0)
+        s.ring(27 + 2 * k + 2, RECORD_TIMEOUT)
+        s.wr("RING_RD", 27 + 2 * k)
+        number = s.next_record()
+        s.rec(number, 0, 1 | (cookie << 16), 0xFFFF00FF)
+        s.dump_memory(scr.RING_BASE + (number % s.ring_slots) * scr.RECORD_BYTES, 64,
+                      f"record_{k}.dump")
+        expect_abort(bench, 0x6C0 + k)
+        plan.append({"offset": offset, "bits": bits,
+                     "counters": [int(c) for c in model.counters]})
+    s.wait_play()
+    with open(os.path.join(build_dir, "sweep.json"), "w") as handle:
+        json.dump(plan, handle)
+    open(os.path.join(build_dir, "check"), "w").close()
+    bench.notes["sweep_offsets"] = f"{offsets[0]} to {offsets[-1]}"
+
+
+@check("push_abort_timing")
+def check_abort_sweep(gen_dir, run_dir):
+    """DONE with the model's counters up to some abort line, ABORTED from the next on."""
+    errors = []
+    with open(os.path.join(gen_dir, "sweep.json")) as handle:
+        plan = json.load(handle)
+    outcomes = []
+    for k, entry in enumerate(plan):
+        record = scr.read_image(os.path.join(run_dir, f"record_{k}.dump"))
+        status = (record[0] >> 8) & 0xFF
+        counters = [record[4 + 2 * i] | ((record[5 + 2 * i] & 0xFFFF) << 32)
+                    for i in range(checker.COUNTERS)]
+        checked = counters[checker.COUNTER["CHECKED"]]
+        if status == checker.STATUS["DONE"]:
+            for i, name in enumerate(checker.COUNTER_NAMES):
+                if name != "MSE" and counters[i] != entry["counters"][i]:
+                    errors.append(f"abort at +{entry['offset']}: DONE with {name} "
+                                  f"{counters[i]}, model {entry['counters'][i]}")
+        elif status == checker.STATUS["ABORTED"]:
+            if checked > entry["bits"]:
+                errors.append(f"abort at +{entry['offset']}: ABORTED with CHECKED {checked} "
+                              f"above bits {entry['bits']}")
+        else:
+            errors.append(f"abort at +{entry['offset']}: status {status}")
+        outcomes.append((entry["offset"], status))
+    print("check_case: abort line and status " +
+          " ".join(f"+{offset}:{status}" for offset, status in outcomes))
+    statuses = [status for _, status in outcomes]
+    aborted = checker.STATUS["ABORTED"]
+    done = checker.STATUS["DONE"]
+    if aborted not in statuses or done not in statuses:
+        errors.append("the sweep did not cross the end of the measure")
+    else:
+        last_aborted = max(k for k, status in enumerate(statuses) if status == aborted)
+        first_done = min(k for k, status in enumerate(statuses) if status == done)
+        if first_done < last_aborted:
+            errors.append("an abort ended a measure that an earlier abort line left DONE")
+    return errors
+
+
+# ---------------------------------------------------------------------------
+# Low-SNR gear
+# ---------------------------------------------------------------------------
+@test
+def gear_end(build_dir):
+    """TR_GEAR read back under its mask, and measures with gear_end 64 and 4000.
+
+    Each measure commits its own gear_end and must give the model's exact
+    counts, so the gear ending early or late in the gate costs no bit.
+    """
+    bench = Bench(rate=3.0, pw50=2.5, freq_offset=0.001)
+    s = bench.script
+    plan = ((64, 3, 4300), (4000, 2, 7000))
+    infos = []
+    for gear, gates, samples in plan:
+        infos.append([bench.gate("prbs15", samples=samples, gap_cycles=1500)
+                      for _ in range(gates)])
+    s.timeout(infos[-1][-1].fall_cycle + 200000)
+
+    s.comment("reset value and mask")
+    s.rd("TR_GEAR", 0x400)
+    for value in (0xFFFFFFFF, 0x12345678, 0xABCD0000, 0, 64, 4000):
+        s.wr("TR_GEAR", value)
+        s.rd("TR_GEAR", value & 0xFFFF)
+    s.wr("TR_GEAR", 0x400)
+
+    for k, ((gear, gates, samples), group) in enumerate(zip(plan, infos)):
+        per_gate = bench.checked_per_gate("prbs15", "epr4", group)
+        bits = sum(per_gate[:-1]) + per_gate[-1] * 3 // 4
+        model = bench.measure_model("prbs15", "epr4", bits, group)
+        s.comment(f"measure with gear_end {gear}")
+        if k == 0:
+            bench.start(extra={"TR_GEAR": gear})
+            s.play()
+        else:
+            s.wait_line(infos[k - 1][-1].fall_cycle + DRAIN_CYCLES)
+            s.wr("TR_GEAR", gear)
+            s.wr("CONTROL", 1)
+        s.rd("TR_GEAR", gear)
+        bench.push_measure("prbs15", "epr4", bits, cookie=0x700 + k, commit=True)
+        s.ring(k + 1, group[-1].fall_cycle + RECORD_TIMEOUT)
+        bench.expect_measure(model, 0x700 + k, "DONE")
+        s.rd("CONTROL", 0)
+        bench.notes[f"gear_{gear}"] = f"bits {bits} errors {model.counter('ERRORS')}"
+    s.wait_play()
+    return finish(bench, build_dir)
