@@ -251,6 +251,19 @@ def reset_timing(build_dir):
     s.rec(number, 59, 8)
     s.rec(number, 60, LATE_POST)
     s.mem(CAPTURE_BASE, 8, fall_images(bench, build_dir, stimulus, last, "fall_last"))
+
+    s.comment("a push whose cycle w + 1 is the first reset cycle is lost, its B never shown")
+    stage(s, scr.descriptor("measure", scr.measure_words("prbs7", "epr4", 0), cookie=0xE0))
+    wr_hold(s, "QUEUE_WORD7", 0)
+    s.reset(2)
+    s.idle(1)
+    rd_now(s, "QUEUE_STATUS", QUEUE_EMPTY)
+    quiet(s, 8)
+    s.rd("STATUS", 0, 0x0F)
+    s.record_ring(16)
+    s.idle(200)
+    s.rd("RING_WR", 0)
+    s.rd("STATUS", 0, 0x0F)
     s.wait_play()
     bench.notes.update(bits_a=bits_a, bits_c=bits_c)
     return finish(bench, build_dir)
@@ -318,9 +331,18 @@ def push_abort_timing(build_dir):
         queued.append(cookie)
         if cookie != 0x620:
             wr_timed(s, "QUEUE_WORD0", head("measure", cookie + 1))
-    wr_rd(s, "QUEUE_WORD7", 0, "IRQ_STATUS", 1, 0x2, 0x2, 0x2, resp=scr.SLVERR)
+    wr_timed(s, "QUEUE_WORD7", 0, scr.SLVERR)
     s.rd("QUEUE_STATUS", QUEUE_FULL, QUEUE_MASK)
     s.rd("IRQ_STATUS", 0x2, 0x2)
+
+    s.comment("QUEUE_OVERFLOW of a refused push read at w and at w + 1")
+    s.wr("IRQ_STATUS", 0x2)
+    s.rd("IRQ_STATUS", 0x0, 0x2)
+    wr_rd(s, "QUEUE_WORD7", 0, "IRQ_STATUS", 0, 0x0, 0x2, 0x2, resp=scr.SLVERR)
+    s.rd("IRQ_STATUS", 0x2, 0x2)
+    s.wr("IRQ_STATUS", 0x2)
+    wr_rd(s, "QUEUE_WORD7", 0, "IRQ_STATUS", 1, 0x2, 0x2, 0x2, resp=scr.SLVERR)
+    s.rd("QUEUE_STATUS", QUEUE_FULL, QUEUE_MASK)
 
     s.comment("abort of a full queue, QUEUE_STATUS at w + 1, cookie rewritten at w + 2")
     s.wr("QUEUE_WORD0", head("abort", 0x6AB))
@@ -457,17 +479,18 @@ def check_abort_sweep(gen_dir, run_dir):
 # ---------------------------------------------------------------------------
 @test
 def gear_end(build_dir):
-    """TR_GEAR read back under its mask, and measures with gear_end 64 and 4000.
+    """TR_GEAR read back under its mask, and measures with gear_end 64, 4000 and 0.
 
     Each measure commits its own gear_end and must give the model's exact
-    counts, so the gear ending early or late in the gate costs no bit.
+    counts, so the gear ending early or late in the gate costs no bit. The
+    gates of gear_end 4000 carry more noise and run 3,000 T past its end.
     """
     bench = Bench(rate=3.0, pw50=2.5, freq_offset=0.001)
     s = bench.script
-    plan = ((64, 3, 4300), (4000, 2, 7000))
+    plan = ((64, 3, 4300, None), (4000, 2, 7000, 1.5), (0, 1, 4300, None))
     infos = []
-    for gear, gates, samples in plan:
-        infos.append([bench.gate("prbs15", samples=samples, gap_cycles=1500)
+    for gear, gates, samples, noise in plan:
+        infos.append([bench.gate("prbs15", samples=samples, gap_cycles=1500, noise_rms=noise)
                       for _ in range(gates)])
     s.timeout(infos[-1][-1].fall_cycle + 200000)
 
@@ -478,7 +501,7 @@ def gear_end(build_dir):
         s.rd("TR_GEAR", value & 0xFFFF)
     s.wr("TR_GEAR", 0x400)
 
-    for k, ((gear, gates, samples), group) in enumerate(zip(plan, infos)):
+    for k, ((gear, _, _, _), group) in enumerate(zip(plan, infos)):
         per_gate = bench.checked_per_gate("prbs15", "epr4", group)
         bits = sum(per_gate[:-1]) + per_gate[-1] * 3 // 4
         model = bench.measure_model("prbs15", "epr4", bits, group)
