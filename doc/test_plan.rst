@@ -198,15 +198,20 @@ cover_average_bus_error,     A one-phase average ending BUS_ERROR, and one abort
 cover_average_abort_output   output waits for a port that takes nothing
 cover_stream_abort_between   A stream aborted between its gates
 reset_timing                 Two-cycle resets with a write and a read unanswered, in a measured
-                             gate, in a record burst and at a gate rise. Ports low in every
-                             reset cycle, the listed state at its reset values afterwards, a
-                             transfer taken in the first cycle after i_rst_n is sampled high,
-                             the user pattern kept, and a gate open across a reset ignored
-push_abort_timing            QUEUE_STATUS and STATUS read at w to w + 3 of a push or abort,
-                             pushes and staging writes back to back from w + 2, the push that
-                             fills the queue refusing the next, a push right after an abort
-gear_end                     TR_GEAR reset value and mask, measures with gear_end 64 and 4,000
-                             exact against the model
+                             gate, in a record burst, at a gate rise and in cycle w + 1 of a
+                             push. Ports low in every reset cycle, the listed state at its
+                             reset values afterwards (the committed USER_LEN seen through
+                             validation), a transfer taken in the first cycle after i_rst_n is
+                             sampled high, the user pattern kept, and a gate open across a
+                             reset ignored by a gate-fall scope
+push_abort_timing            QUEUE_STATUS, STATUS and QUEUE_OVERFLOW read at w to w + 3 of a
+                             push or abort, pushes and staging writes back to back from w + 2,
+                             the push that fills the queue refusing the next, a push right
+                             after an abort, and aborts swept cycle by cycle across the end of
+                             a measure (ABORTED up to some cycle, DONE with exact counters from
+                             the next, never mixed)
+gear_end                     TR_GEAR reset value and mask, measures with gear_end 64, 4,000
+                             and 0 exact against the model
 ============================ ===================================================================
 
 Proofs
