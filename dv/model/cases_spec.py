@@ -86,22 +86,18 @@ def capture_window(s):
     s.wr(address + 8, CAPTURE_SIZE)
 
 
-def fall_images(bench, build_dir, stimulus, info, name):
-    """ADC probe words of the two cycles ending at a gate fall, and the cycle either side.
+def fall_images(build_dir, stimulus, info, name):
+    """ADC probe words of the cycle before a gate fall and of the fall itself.
 
-    The probe cycle of a gate fall holds the gate's last sample, stim line
-    fall_cycle - 1. The neighbours cover the testbench's own one-line lag.
+    The probe cycle of a gate fall holds the gate's last sample, which is
+    line fall_cycle - 1 of the stimulus.
     """
-    names = []
     samples = stimulus.samples.astype(np.int64) & 0xFFFF
-    for shift in (0, -1, 1):
-        last = info.fall_cycle - 1 + shift
-        lanes = samples[(last - 1) * channel.LANES:(last + 1) * channel.LANES]
-        words = [int(lanes[2 * k]) | (int(lanes[2 * k + 1]) << 16) for k in range(8)]
-        file = f"{name}_{shift + 1}.hex"
-        scr.write_image(build_dir, file, words)
-        names.append(file)
-    return ",".join(names)
+    last = info.fall_cycle - 1
+    lanes = samples[(last - 1) * channel.LANES:(last + 1) * channel.LANES]
+    words = [int(lanes[2 * k]) | (int(lanes[2 * k + 1]) << 16) for k in range(8)]
+    scr.write_image(build_dir, f"{name}.hex", words)
+    return f"{name}.hex"
 
 
 # ---------------------------------------------------------------------------
@@ -191,7 +187,8 @@ def reset_timing(build_dir):
     s.irq(1)
 
     s.comment("two-cycle reset in a measured gate with a write and a read unanswered")
-    s.wait_line(long_open.rise_cycle + 300)
+    s.wait_line(long_open.rise_cycle + 1000)
+    s.live(checker.COUNTER["BITS"])
     wr_hold(s, "IRQ_ENABLE", 0x3F)
     rd_hold(s, "ID")
     s.reset(2)
@@ -209,7 +206,7 @@ def reset_timing(build_dir):
     s.expect_head(number, "scope", "DONE", 0xC0)
     s.rec(number, 59, 8)
     s.rec(number, 60, 8)
-    s.mem(CAPTURE_BASE, 8, fall_images(bench, build_dir, stimulus, after_open, "fall_next"))
+    s.mem(CAPTURE_BASE, 8, fall_images(build_dir, stimulus, after_open, "fall_next"))
 
     s.comment("two-cycle reset while a record burst crawls through a slow port")
     s.axi_ready(3)
@@ -250,7 +247,7 @@ def reset_timing(build_dir):
     s.expect_head(number, "scope", "DONE", 0xC1)
     s.rec(number, 59, 8)
     s.rec(number, 60, LATE_POST)
-    s.mem(CAPTURE_BASE, 8, fall_images(bench, build_dir, stimulus, last, "fall_last"))
+    s.mem(CAPTURE_BASE, 8, fall_images(build_dir, stimulus, last, "fall_last"))
 
     s.comment("a push whose cycle w + 1 is the first reset cycle is lost, its B never shown")
     stage(s, scr.descriptor("measure", scr.measure_words("prbs7", "epr4", 0), cookie=0xE0))
