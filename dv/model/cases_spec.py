@@ -202,6 +202,8 @@ def reset_timing(build_dir):
     capture_window(s)
     s.push(scr.descriptor("scope", [0x10, 8, 8, 0, 0x100], cookie=0xC0))
     s.ring(1, after_open.fall_cycle + RECORD_TIMEOUT)
+    s.comment("the measure that the reset ended wrote no record")
+    s.nowrite(scr.RING_BASE + 2 * scr.RECORD_BYTES, 14 * scr.RECORD_BYTES)
     number = s.next_record()
     s.expect_head(number, "scope", "DONE", 0xC0)
     s.rec(number, 59, 8)
@@ -273,10 +275,12 @@ def reset_timing(build_dir):
 def push_abort_timing(build_dir):
     """Reads at w to w + 3 of a push or abort, pushes and staging writes back to back.
 
-    Without gates every measure stays armed, so the primary engine holds
-    the queue behind it. Pushes and staging writes are timed writes, each
-    offered in the cycle after the previous response, which is cycle w + 2
-    of the previous write when the response comes in cycle w + 1.
+    Until the stimulus plays there are no gates, so every measure stays
+    armed and the primary engine holds the queue behind it. Pushes and
+    staging writes are timed writes, each offered in the cycle after the
+    previous response, which is cycle w + 2 of the previous write when the
+    response comes in cycle w + 1. Aborts swept across the end of a measure
+    close the test.
     """
     bench = Bench()
     s = bench.script
