@@ -111,8 +111,11 @@ def reset_timing(build_dir):
     queue, the setup, the ring and the counters read their reset values,
     a transfer offered for the first cycle after i_rst_n is sampled high
     is taken there, and the user pattern written before the first reset
-    still serves a measure. A gate open across a reset is no gate: a scope
-    armed after the reset in that gate triggers on the fall of the next.
+    still serves a measure. One word of it is inverted and then repaired by
+    a write whose cycle w + 1 is the first reset cycle, which must take
+    effect because the port register delays the reset by a cycle. A gate
+    open across a reset is no gate: a scope armed after the reset in that
+    gate triggers on the fall of the next.
     """
     user = user_pattern(1000, seed=31)
     setup = checker.Setup(custom_target=CUSTOM_TARGET, user_len=len(user))
@@ -133,6 +136,8 @@ def reset_timing(build_dir):
     registers = bench.channel_registers()
     registers.update(bench.checker_registers())
     average_user = scr.descriptor("average", [6, 1 | (1 << 16), 0, 0, 0], cookie=0xA5E)
+    pattern_word = scr.REG["USER_PATTERN"] + 4 * 5
+    pattern_value = sum(int(bit) << b for b, bit in enumerate(user[160:192]))
 
     def state_after_reset(windows=True):
         s.rd("ID", 0x57475844)
@@ -173,6 +178,7 @@ def reset_timing(build_dir):
     bench.expect_plain("average", "DESC_ERROR", 0xA5E, cause=7)
 
     s.comment("state away from reset: shadow setup, SETUP_COMMIT, interrupt, queue, ring")
+    s.wr(pattern_word, ~pattern_value & scr.WORD_MASK)
     for name, value in RESET_VALUES.items():
         s.wr(name, value ^ 0x5)
     s.wr("IRQ_ENABLE", 0x5)
@@ -227,8 +233,10 @@ def reset_timing(build_dir):
     bench.expect_plain(0, "DESC_ERROR", 0xD1, cause=1)
     s.rd("RING_WR", 1)
 
-    s.comment("two-cycle reset whose first cycle sees the gate rise")
-    s.wait_line(rise_in_reset.rise_cycle)
+    s.comment("two-cycle reset whose first cycle sees the gate rise and is cycle w + 1 of")
+    s.comment("a user pattern write, which takes effect and repairs the inverted word")
+    s.wait_line(rise_in_reset.rise_cycle - 1)
+    wr_hold(s, pattern_word, pattern_value)
     s.reset(2)
     s.idle(1)
     rd_now(s, "STATUS", 0, 0x0F)
