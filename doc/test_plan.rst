@@ -202,8 +202,9 @@ reset_timing                 Two-cycle resets with a write and a read unanswered
                              push. Ports low in every reset cycle, the listed state at its
                              reset values afterwards (the committed USER_LEN seen through
                              validation), a transfer taken in the first cycle after i_rst_n is
-                             sampled high, the user pattern kept, and a gate open across a
-                             reset ignored by a gate-fall scope
+                             sampled high, the user pattern kept (a word written in the cycle
+                             before reset included), and a gate open across a reset ignored by
+                             a gate-fall scope
 push_abort_timing            QUEUE_STATUS, STATUS and QUEUE_OVERFLOW read at w to w + 3 of a
                              push or abort, pushes and staging writes back to back from w + 2,
                              the push that fills the queue refusing the next, a push right

@@ -112,8 +112,8 @@ def reset_timing(build_dir):
     a transfer offered for the first cycle after i_rst_n is sampled high
     is taken there, and the user pattern written before the first reset
     still serves a measure. One word of it is inverted and then repaired by
-    a write whose cycle w + 1 is the first reset cycle, which must take
-    effect because the port register delays the reset by a cycle. A gate
+    a write whose cycle w + 1 is the first reset cycle. That write takes
+    effect in cycle w, and nothing is reset before the second edge. A gate
     open across a reset is no gate: a scope armed after the reset in that
     gate triggers on the fall of the next.
     """
