@@ -77,14 +77,14 @@ writes the whole register.
 Reset
 =====
 
-The instance has one clock domain and one reset. i_rst_n is registered once
-at the port, so every control register takes its reset value at the second
-edge that samples i_rst_n low, and at each edge after it while i_rst_n stays
-low. A reset must therefore hold i_rst_n low for at least two cycles. The
-handshake outputs and o_irq are gated by i_rst_n itself, so they are low in
-every cycle in which i_rst_n is low. The host keeps its own valid signals low
-in reset, as AXI requires. The table gives what the ports and the state show
-in reset.
+The instance has one clock domain and one reset. i_rst_n is registered once at
+the port, so every control register takes its reset value at the second edge
+that samples i_rst_n low, at each edge after it while i_rst_n stays low, and
+at the first edge that samples it high again. A reset must therefore hold
+i_rst_n low for at least two cycles. The handshake outputs and o_irq are gated
+by i_rst_n itself, so they are low in every cycle in which i_rst_n is low. The
+host keeps its own valid signals low in reset, as AXI requires. The table
+gives what the ports and the state show in reset.
 
 ======================= ==================================================
 Port or state           In reset
@@ -498,14 +498,17 @@ Descriptors pushed after the abort are not flushed and run as usual.
 
 A write to QUEUE_WORD7 is decided in cycle w, the last cycle before its B
 response is presented. That is the cycle of the last of its AW and W
-handshakes, or the cycle in which a held abort is accepted. The opcode in
-staging word 0 in cycle w makes the write an abort. For a push, the fill
-level in cycle w decides whether it is refused, and QUEUE_OVERFLOW is set
-from cycle w + 1. The push or abort reaches the queue and the dispatcher in
-cycle w + 1 and takes the staging words as they stand in that cycle. No write
-can change them there, because AWREADY and WREADY are low while BVALID is
-high, so the next write is accepted in cycle w + 2 at the earliest. The table
-gives what other requests see, with cycles counted from w.
+handshakes, or the cycle in which a held abort is accepted. The dispatcher
+keeps up to four aborts that it has not finished, and an abort write that
+finds four is held, with AW and W taken and no B response, until the
+dispatcher finishes one. The opcode in staging word 0 in cycle w makes the
+write an abort. For a push, the fill level in cycle w decides whether it is
+refused, and QUEUE_OVERFLOW is set from cycle w + 1. The push or abort reaches
+the queue and the dispatcher in cycle w + 1 and takes the staging words as
+they stand in that cycle. No write can change them there, because AWREADY and
+WREADY are low while BVALID is high, so the next write is accepted in
+cycle w + 2 at the earliest. The table gives what other requests see, with
+cycles counted from w.
 
 =========================================== ==============================================
 Request                                     Outcome
