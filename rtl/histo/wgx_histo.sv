@@ -52,8 +52,6 @@ module wgx_histo
   localparam logic [2:0] SRC_EQ = 3'd3;
   localparam logic [2:0] SRC_ERROR = 3'd4;
 
-  localparam logic signed [SUM_W-1:0] BIN_TOP = SUM_W'(255);
-
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   localparam logic [BIN_W-1:0] BIN_MAX = '1;
 
@@ -77,14 +75,19 @@ module wgx_histo
   // -------------------------------------------------------------------------
   // Command fields
   // -------------------------------------------------------------------------
-  logic        [       2:0] source_r;
-  logic        [       3:0] shift_r;
-  logic signed [       9:0] offset_r;
-  logic        [GATE_W-1:0] gates_r;
-  logic        [      31:0] region_offset_r;
-  logic        [      31:0] region_length_r;
-  logic                     open_r;
-  logic                     clear_r;
+  logic        [       2:0]      source_r;
+  logic signed [       9:0]      offset_r;
+  logic        [GATE_W-1:0]      gates_r;
+  logic        [      31:0]      region_offset_r;
+  logic        [      31:0]      region_length_r;
+  logic                          open_r;
+  logic                          clear_r;
+
+  // Each lane has its own copy of the shift, so that no register drives the
+  // shifters of all lanes. Synthesis joins equal registers, so the copies
+  // carry the keep attribute.
+  (* keep *)
+  logic        [ LANES-1:0][3:0] shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -101,7 +104,7 @@ module wgx_histo
       clear_r <= arm;
       if (arm) begin
         source_r        <= i_cmd.desc[1][2:0];
-        shift_r         <= i_cmd.desc[1][11:8];
+        shift_r         <= {LANES{i_cmd.desc[1][11:8]}};
         offset_r        <= i_cmd.desc[1][25:16];
         gates_r         <= i_cmd.desc[2][GATE_W-1:0];
         region_offset_r <= {i_cmd.desc[4][31:8], 8'h00};
@@ -319,22 +322,32 @@ module wgx_histo
   // -------------------------------------------------------------------------
   // Stage 1, bins
   // -------------------------------------------------------------------------
-  logic [LANES-1:0]                s1_valid_r;
-  logic [LANES-1:0][BIN_IDX_W-1:0] s1_bin_r;
-  logic [LANES-1:0][BIN_IDX_W-1:0] bin;
+  logic    [LANES-1:0]                s1_valid_r;
+  logic    [LANES-1:0][BIN_IDX_W-1:0] s1_bin_r;
+  logic    [LANES-1:0][BIN_IDX_W-1:0] bin;
+  sample_t [LANES-1:0]                shifted;
+  logic    [LANES-1:0][    SUM_W-1:0] sum;
 
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      sample_t                 shifted;
-      logic signed [SUM_W-1:0] sum;
-      shifted = s0_sample_r[l] >>> shift_r;
-      sum     = SUM_W'(shifted) + SUM_W'(offset_r);
-      if (sum < 0) begin
+  for (genvar l = 0; l < LANES; l++) begin : g_bin
+    assign shifted[l] = s0_sample_r[l] >>> shift_r[l];
+
+    wgx_add_fast #(
+        .WIDTH(SUM_W)
+    ) u_offset (
+        .i_a    (SUM_W'(shifted[l])),
+        .i_b    (SUM_W'(offset_r)),
+        .i_carry(1'b0),
+        .o_sum  (sum[l])
+    );
+
+    // clamp to the bins
+    always_comb begin
+      if (sum[l][SUM_W-1]) begin
         bin[l] = '0;
-      end else if (sum > BIN_TOP) begin
+      end else if (sum[l][SUM_W-2:BIN_IDX_W] != '0) begin
         bin[l] = '1;
       end else begin
-        bin[l] = sum[BIN_IDX_W-1:0];
+        bin[l] = sum[l][BIN_IDX_W-1:0];
       end
     end
   end
@@ -422,7 +435,21 @@ module wgx_histo
   logic                                 rp3_odd_r;
   logic [1:0][    BIN_W-1:0]            rp3_bin_r;
   logic [1:0][    BIN_W+2:0]            total;
+  logic [1:0][          1:0][BIN_W+1:0] rp2_sum;
   logic [1:0][OUT_BIN_W-1:0]            low_bins_r;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    for (genvar k = 0; k < 2; k++) begin : g_pair
+      wgx_add_fast #(
+          .WIDTH(BIN_W + 2)
+      ) u_pair (
+          .i_a    ((BIN_W + 2)'(rp1_sum_r[h][2*k])),
+          .i_b    ((BIN_W + 2)'(rp1_sum_r[h][2*k+1])),
+          .i_carry(1'b0),
+          .o_sum  (rp2_sum[h][k])
+      );
+    end
+  end
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
@@ -460,11 +487,7 @@ module wgx_histo
     end
     if (rp1_valid_r) begin
       rp2_odd_r <= rp1_odd_r;
-      for (int h = 0; h < 2; h++) begin
-        for (int k = 0; k < 2; k++) begin
-          rp2_sum_r[h][k] <= (BIN_W + 2)'(rp1_sum_r[h][2*k]) + (BIN_W + 2)'(rp1_sum_r[h][2*k+1]);
-        end
-      end
+      rp2_sum_r <= rp2_sum;
     end
     if (rp2_valid_r) begin
       rp3_odd_r <= rp2_odd_r;
