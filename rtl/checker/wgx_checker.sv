@@ -452,48 +452,53 @@ module wgx_checker
   logic        [31:0] position_r;
   logic        [31:8] high_up_r;
   logic        [31:8] high_down_r;
-  logic        [31:0] position_in;
-  logic        [31:8] high_up_in;
-  logic        [31:8] high_down_in;
-  logic        [31:8] high_up_more;
-  logic        [31:8] high_down_less;
+  logic signed [ 5:0] step;
+  logic        [ 9:0] low_sum;
   logic        [31:0] position_nxt;
   logic        [31:8] high_up_nxt;
   logic        [31:8] high_down_nxt;
-  logic signed [ 9:0] low_sum;
+  logic        [31:0] position_in;
+  logic        [31:8] high_down_in;
+  logic        [ 8:0] position_low;
   cblk_t              chk_nxt;
-  logic signed [ 5:0] step;
 
   // The position moves by the data bits less a resolved slip, a small step
   // that is formed before the add of the low byte. The high part moves by
   // at most one, and its neighbours are kept in registers beside it, so the
-  // carry of the low byte only selects.
-  assign position_in    = k4_r.chk.hdr.first ? '0 : position_r;
-  assign high_up_in     = k4_r.chk.hdr.first ? 24'd1 : high_up_r;
-  assign high_down_in   = k4_r.chk.hdr.first ? '1 : high_down_r;
-  assign high_up_more   = k4_r.chk.hdr.first ? 24'd2 : high_up_r + 1'b1;
-  assign high_down_less = k4_r.chk.hdr.first ? 24'hFF_FFFE : high_down_r - 1'b1;
-  assign step           = 6'(k4_r.count) - 6'(k4_r.shift);
-  assign low_sum        = $signed({2'b00, position_in[7:0]}) + 10'(step);
+  // carry of the low byte only selects. The first block of a gate starts
+  // from zero, and its outcome depends on the sign of the step alone, so
+  // the first flag picks last and stays off the carry path.
+  assign step    = 6'(k4_r.count) - 6'(k4_r.shift);
+  assign low_sum = {2'b00, position_r[7:0]} + 10'(step);
 
   always_comb begin
-    position_nxt  = {position_in[31:8], low_sum[7:0]};
-    high_up_nxt   = high_up_in;
-    high_down_nxt = high_down_in;
-    if (low_sum[9]) begin
-      position_nxt[31:8] = high_down_in;
-      high_up_nxt        = position_in[31:8];
-      high_down_nxt      = high_down_less;
+    if (k4_r.chk.hdr.first) begin
+      position_nxt  = 32'(step);
+      high_up_nxt   = step < 0 ? 24'd0 : 24'd1;
+      high_down_nxt = step < 0 ? 24'hFF_FFFE : 24'hFF_FFFF;
+    end else if (low_sum[9]) begin
+      position_nxt  = {high_down_r, low_sum[7:0]};
+      high_up_nxt   = position_r[31:8];
+      high_down_nxt = high_down_r - 1'b1;
     end else if (low_sum[8]) begin
-      position_nxt[31:8] = high_up_in;
-      high_up_nxt        = high_up_more;
-      high_down_nxt      = position_in[31:8];
+      position_nxt  = {high_up_r, low_sum[7:0]};
+      high_up_nxt   = high_up_r + 1'b1;
+      high_down_nxt = position_r[31:8];
+    end else begin
+      position_nxt  = {position_r[31:8], low_sum[7:0]};
+      high_up_nxt   = high_up_r;
+      high_down_nxt = high_down_r;
     end
   end
 
+  // output position, the borrow of the low byte picking the high part
+  assign position_in  = k4_r.chk.hdr.first ? '0 : position_r;
+  assign high_down_in = k4_r.chk.hdr.first ? '1 : high_down_r;
+  assign position_low = {1'b0, position_in[7:0]} - 9'(k4_r.offset);
+
   always_comb begin
     chk_nxt          = k4_r.chk;
-    chk_nxt.position = position_in - 32'(k4_r.offset);
+    chk_nxt.position = {position_low[8] ? high_down_in : position_in[31:8], position_low[7:0]};
   end
 
   always_ff @(posedge i_clk) begin

@@ -565,9 +565,13 @@ module wgx_chk_lock
     end
   end
 
-  logic [COUNT_W-1:0] tail;
+  // The bits after a loss are counted from the loss lane of each case, not
+  // from the restart lane, which drives the wide restart selects.
+  logic [COUNT_W-1:0] tail_locked;
+  logic [COUNT_W-1:0] tail_lock;
 
-  assign tail = i_count - lane_index(restart_lane) - COUNT_W'(1);
+  assign tail_locked = i_count - lane_index(lk_lane) - COUNT_W'(1);
+  assign tail_lock   = i_count - lane_index(lock_loss) - COUNT_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -598,11 +602,11 @@ module wgx_chk_lock
       if (i_valid && locked_case) begin
         o_count_reset     <= 1'b1;
         o_unlocked_before <= '0;
-        o_unlocked_after  <= lock_lost_now ? tail : '0;
+        o_unlocked_after  <= lock_lost_now ? tail_locked : '0;
       end else if (lock_now) begin
         o_count_reset     <= 1'b1;
         o_unlocked_before <= lane_index(lock_lane) + COUNT_W'(1);
-        o_unlocked_after  <= lock_lost_now ? tail : '0;
+        o_unlocked_after  <= lock_lost_now ? tail_lock : '0;
       end else begin
         o_count_reset     <= 1'b0;
         o_unlocked_before <= i_valid ? i_count : '0;
