@@ -21,7 +21,7 @@ repository root.
 
 Environment: SYNTH_SDC (syn/wgx_dsa.sdc), SYNTH_THREADS (4), GATESYN_CACHE,
 SYNTH_PORT_CLOCK (virtual for units, real for wgx_dsa), SYNTH_AIM (share of the
-period that synthesis aims at, 0.97).
+period that synthesis aims at, 0.97 for units, 0.90 for wgx_dsa).
 Exit status: 0 timing met, 1 timing missed, 2 synthesis did not run.
 EOF
   exit 2
@@ -154,7 +154,7 @@ macro_count=$(awk '$3 ~ /^fake/ { n += $1 } END { print n + 0 }' "$out_dir/cells
 
 {
   echo "Synthesis of $top at the slow corner of ASAP7 (RVT, SS)"
-  echo "Constraints $SYNTH_SDC, port delays on the $port_clock clock, aim ${SYNTH_AIM:-0.97}"
+  echo "Constraints $SYNTH_SDC, port delays on the $port_clock clock, aim ${SYNTH_AIM:-$([[ $top == wgx_dsa ]] && echo 0.90 || echo 0.97)}"
   echo ""
   printf '%-22s %s\n' "Worst setup slack" "$slack ps"
   printf '%-22s %s\n' "Total negative slack" "$tns ps"

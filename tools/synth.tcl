@@ -12,7 +12,7 @@ set platform_dir $env(FLOW_HOME)/platforms/asap7
 set lib_dir      $platform_dir/lib/NLDM
 set lef_dir      $platform_dir/lef
 set threads      [expr {[info exists env(SYNTH_THREADS)] ? $env(SYNTH_THREADS) : 4}]
-set aim          [expr {[info exists env(SYNTH_AIM)] ? $env(SYNTH_AIM) : 0.97}]
+set aim          [expr {[info exists env(SYNTH_AIM)] ? $env(SYNTH_AIM) : ($top eq "wgx_dsa" ? 0.90 : 0.97)}]
 set worst_count  10
 set group_count  10
 set scan_count   4000
@@ -46,7 +46,9 @@ flow_source $platform_dir/setRC.tcl
 # Synthesis aims 3% inside the period. Its layout estimate and the plain
 # timing of the netlist below differ by up to about 60 ps on deep paths of a
 # unit, and without the margin a path met by the one can miss by the other.
-# Large flat runs differ by more and may need a lower SYNTH_AIM.
+# The whole instance aims 10% inside, because there the two differed by up
+# to about 300 ps, and at 0.97 its netlist missed by up to 187 ps on paths
+# that every unit run meets.
 set_layout_estimate -figures [list aim $aim]
 
 # ---------------------------------------------------------------------------
