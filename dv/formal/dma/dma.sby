@@ -10,17 +10,22 @@
 #   deep_*   fixed 4 KiB windows, an always ready port, streaming stream,
 #            histogram, averager and record clients with free discard and
 #            the capture, depth 40, which holds eight outstanding bursts and
-#            full 16-beat bursts. The port rules, the beat checks, the
-#            discard checks and the done and capture checks run as four
-#            tasks, because all of them in one task did not pass step 32 in
-#            840 s, and the beat and discard checks together reached only
-#            step 38 in that time.
+#            full 16-beat bursts. The port rules, the region check, the
+#            beat source check, the discard checks and the done and
+#            capture checks run as five tasks. All checks in one task did
+#            not pass step 32 in 840 s. The region and beat source checks
+#            in one task took 630 s at a load of about 10 and were stopped
+#            in step 37 at 1,800 s at a load of 32. Apart, the region check
+#            took 140 to 160 s and the beat source check 280 to 320 s at a
+#            load of 4 to 12. The beat source check of the averager alone
+#            took as long as that of all clients, so it is not split by
+#            client.
 #   cover    the covers that show those states in the deep setting, and a
 #            discard with bursts outstanding, depth 40
 # With all five clients free at once, ABC bmc3 needed about twice the time
 # for each further step and passed step 13 only after ten minutes, so the
 # free clients are checked one at a time. Rules between clients are checked
-# in the deep task.
+# in the deep tasks.
 [tasks]
 bmc_stream bmc
 bmc_capture bmc
@@ -29,7 +34,8 @@ bmc_average bmc
 bmc_record bmc
 capture
 deep_port deep
-deep_beats deep
+deep_region deep
+deep_source deep
 deep_discard deep
 deep_done deep
 cover
@@ -62,7 +68,8 @@ cover: read_slang --ignore-assertions -G SETTING=2 wgx_pkg.sv wgx_fifo.sv wgx_ra
 rename wgx_dma_formal_core wgx_dma_formal_checked
 ~deep: read_slang wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 deep_port: read_slang -G GROUP=1 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
-deep_beats: read_slang -G GROUP=2 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_region: read_slang -G GROUP=2 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_source: read_slang -G GROUP=5 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 deep_discard: read_slang -G GROUP=4 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 deep_done: read_slang -G GROUP=3 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 delete =wgx_dma_formal_core

@@ -122,7 +122,8 @@ module wgx_dma_formal
 
   // Check groups, all of them unless GROUP names one
   localparam bit PORT = GROUP == 0 || GROUP == 1;
-  localparam bit BEATS = GROUP == 0 || GROUP == 2;
+  localparam bit REGION = GROUP == 0 || GROUP == 2;
+  localparam bit SOURCE = GROUP == 0 || GROUP == 5;
   localparam bit DONE = GROUP == 0 || GROUP == 3;
   localparam bit DISCARD = GROUP == 0 || GROUP == 4;
 
@@ -141,8 +142,10 @@ module wgx_dma_formal
       assert (priority_ok);
       assert (ring);
     end
-    if (BEATS) begin
+    if (REGION) begin
       assert (region);
+    end
+    if (SOURCE) begin
       assert (beat_source);
     end
     if (DISCARD) begin

@@ -91,7 +91,7 @@ module wgx_dma_formal_core
   // windows are taken in the first cycle and the DMA copies them a cycle
   // later, so with free windows the reset lasts two cycles, as windows are
   // set up before any command uses them.
-  logic settled_r;
+  logic                          settled_r;
 
   initial started_r = 1'b0;
   initial settled_r = 1'b0;
