@@ -73,7 +73,9 @@ else
 fi
 mkdir -p "$work_home"
 
-flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$ROOT/$PNR_CONFIG" "WORK_HOME=$work_home"
+# Some results of the flow are side products of another step with no rule of
+# their own, so the flow runs one step at a time even under make --jobs.
+flow=(make -j1 -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$ROOT/$PNR_CONFIG" "WORK_HOME=$work_home"
   "DESIGN_NAME=$top" "SYNTH_NETLIST_FILES=$ROOT/$netlist" "NUM_CORES=$PNR_JOBS"
   "OPENROAD_EXE=$(command -v "$LAYPNR")" "${flow_args[@]}")
 
