@@ -41,9 +41,19 @@ ifeq ($(DESIGN_NAME),wgx_csr)
 export CORE_UTILIZATION    = 20
 endif
 
+# Whole instance
+# A register file macro has about 200 pins on one short edge in M4. With the
+# halo of the units, the macro placer put such edges 2 um from the next macro,
+# where the router could not reach the pins, so the whole instance keeps
+# channels of 20 um between macros and a larger core for the halos.
+ifeq ($(DESIGN_NAME),wgx_dsa)
+export MACRO_PLACE_HALO    = 10 10
+export CORE_UTILIZATION    = 35
+endif
+
 # Timing repair
-# The reset input reaches every control register through one unbuffered net
-# until placement builds its tree, so the floorplan step only removes the
+# The reset register reaches every control register through one unbuffered
+# net until placement builds its tree, so the floorplan step only removes the
 # buffers of synthesis and leaves the repair to the steps after placement.
 export REMOVE_ABC_BUFFERS ?= 1
 
