@@ -23,6 +23,7 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                              $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+export PRE_GLOBAL_ROUTE_TCL ?= $(WGX_ROOT)/syn/macro_pins.tcl
 
 # Corners
 export CORNER              = WC
@@ -42,10 +43,8 @@ export CORE_UTILIZATION    = 20
 endif
 
 # Whole instance
-# A register file macro has about 200 pins on one short edge in M4. With the
-# halo of the units, the macro placer put such edges 2 um from the next macro,
-# where the router could not reach the pins, so the whole instance keeps
-# channels of 20 um between macros and a larger core for the halos.
+# The 56 macros of the whole instance are kept at least 10 um apart, and the
+# core is grown for the room that these halos take.
 ifeq ($(DESIGN_NAME),wgx_dsa)
 export MACRO_PLACE_HALO    = 10 10
 export CORE_UTILIZATION    = 35
