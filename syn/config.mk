@@ -61,3 +61,4 @@ export REMOVE_ABC_BUFFERS ?= 1
 # moves the slack of short paths by a few picoseconds.
 export HOLD_SLACK_MARGIN  ?= 10
 export POST_CTS_TCL       ?= $(WGX_ROOT)/syn/post_cts.tcl
+export POST_DETAIL_ROUTE_TCL ?= $(WGX_ROOT)/syn/post_route.tcl
