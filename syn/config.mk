@@ -23,6 +23,7 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                              $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+export PRE_GLOBAL_ROUTE_TCL ?= $(WGX_ROOT)/syn/macro_pins.tcl
 
 # Corners
 export CORNER              = WC
@@ -48,9 +49,17 @@ ifneq ($(filter $(DESIGN_NAME),wgx_histo wgx_averager),)
 export POST_MACRO_PLACE_TCL = $(WGX_ROOT)/syn/macro_pin_tracks.tcl
 endif
 
+# Whole instance
+# The 56 macros of the whole instance are kept at least 10 um apart, and the
+# core is grown for the room that these halos take.
+ifeq ($(DESIGN_NAME),wgx_dsa)
+export MACRO_PLACE_HALO    = 10 10
+export CORE_UTILIZATION    = 35
+endif
+
 # Timing repair
-# The reset input reaches every control register through one unbuffered net
-# until placement builds its tree, so the floorplan step only removes the
+# The reset register reaches every control register through one unbuffered
+# net until placement builds its tree, so the floorplan step only removes the
 # buffers of synthesis and leaves the repair to the steps after placement.
 export REMOVE_ABC_BUFFERS ?= 1
 
@@ -59,3 +68,4 @@ export REMOVE_ABC_BUFFERS ?= 1
 # moves the slack of short paths by a few picoseconds.
 export HOLD_SLACK_MARGIN  ?= 10
 export POST_CTS_TCL       ?= $(WGX_ROOT)/syn/post_cts.tcl
+export POST_DETAIL_ROUTE_TCL ?= $(WGX_ROOT)/syn/post_route.tcl

@@ -74,10 +74,10 @@ fi
 mkdir -p "$work_home"
 
 # The flow runs in series. Jobs handed down from a parallel make would race
-# its rules for the floorplan constraints and pass the PNR_JOBS limit.
+# its rules for side products of other steps and pass the PNR_JOBS limit.
 unset MAKEFLAGS MFLAGS
 
-flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$ROOT/$PNR_CONFIG" "WORK_HOME=$work_home"
+flow=(make -j1 -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$ROOT/$PNR_CONFIG" "WORK_HOME=$work_home"
   "DESIGN_NAME=$top" "SYNTH_NETLIST_FILES=$ROOT/$netlist" "NUM_CORES=$PNR_JOBS"
   "OPENROAD_EXE=$(command -v "$LAYPNR")" "${flow_args[@]}")
 
