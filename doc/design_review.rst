@@ -98,9 +98,11 @@ or a proof under dv/formal. Section 3 gives the state of each of them.
      - tb.timing_low_slow, timing_low_fast, timing_high_slow and
        timing_high_fast at the ports through the timing probe (worst
        0.014 T); timing_loop (0 of 27 gates above 0.03 T, worst 0.028 T at
-       3.6 Gb/s); timing_phase_sweep (0 of 27, worst 0.029 T at 2.56 Gb/s).
-       The margin is of the order of the zero-phase start's noise, and
-       further seeds outside the suite put 5 of 86 gates above 0.03 T
+       3.6 Gb/s); timing_phase_sweep (1 of 27 above 0.03 T, 0.0330 T at
+       2.56 Gb/s, a known failure); timing_residual_sweep (19 of 216 above
+       0.03 T, worst 0.074 T at 3.6 Gb/s, a known failure). The margin is
+       of the order of the zero-phase start's noise, so the target is not
+       met in every gate
    * - R9
      - Lane sum, gain, 32-bit integrator add and clamp in one stage took
        about 3.0 ns against 2.083 ns.
@@ -276,9 +278,10 @@ State of the Covering Tests
 ===========================
 
 The table gives the state of every test and proof named above on the
-sources of this branch, as far as they were run for this table, and the
-make target that runs each. A test that was not run is marked so, and its
-state comes from the next full run of ``make test``.
+sources of this release, from one run of the CI command, and the make
+target that runs each. timing_phase_sweep and timing_residual_sweep are
+known failures of this release, listed with their figures in the README's
+known issues.
 
 .. list-table::
    :header-rows: 1
@@ -290,243 +293,247 @@ state comes from the next full run of ``make test``.
      - Make target
    * - tb.rate_low_slow
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=rate_low_slow``
    * - tb.rate_low_fast
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=rate_low_fast``
    * - tb.rate_high_slow
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=rate_high_slow``
    * - tb.rate_high_fast
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=rate_high_fast``
    * - tb.gate_lengths
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=gate_lengths``
    * - tb.measure_back_to_back
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=measure_back_to_back``
    * - tb.stream_behind_capture
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=stream_behind_capture``
    * - tb.average_prbs11
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=average_prbs11``
    * - tb.average_no_progress
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=average_no_progress``
    * - tb.average_sync_fail
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=average_sync_fail``
    * - tb.pw50_low_15
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=pw50_low_15``
    * - tb.pw50_low_20
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=pw50_low_20``
    * - tb.pw50_low_25
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=pw50_low_25``
    * - tb.pw50_low_30
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=pw50_low_30``
    * - tb.pw50_high_15
      - top-level test
-     - not run, listed as a known failure
+     - passes in both simulators
      - ``make test-top T=pw50_high_15``
    * - tb.pw50_high_20
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=pw50_high_20``
    * - tb.pw50_high_25
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=pw50_high_25``
    * - tb.pw50_high_30
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=pw50_high_30``
    * - tb.pw50_off_grid
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=pw50_off_grid``
    * - tb.scope_adc_triggers
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=scope_adc_triggers``
    * - tb.scope_path_probes
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=scope_path_probes``
    * - tb.timing_low_slow
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=timing_low_slow``
    * - tb.timing_low_fast
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=timing_low_fast``
    * - tb.timing_high_slow
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=timing_high_slow``
    * - tb.timing_high_fast
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=timing_high_fast``
    * - tb.slip_user
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=slip_user``
    * - tb.lock_fail_bits
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=lock_fail_bits``
    * - tb.setup_commit
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=setup_commit``
    * - tb.snr_sweep
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=snr_sweep``
    * - tb.snr_sweep_mid
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=snr_sweep_mid``
    * - tb.snr_sweep_high
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=snr_sweep_high``
    * - tb.snr_sweep_3000
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=snr_sweep_3000``
    * - tb.snr_sweep_3300
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=snr_sweep_3300``
    * - tb.snr_sweep_pw20
      - top-level test
-     - not run, listed as a known failure
+     - passes in both simulators
      - ``make test-top T=snr_sweep_pw20``
    * - tb.stream_queued
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=stream_queued``
    * - tb.stream_regions
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=stream_regions``
    * - tb.scope_queued
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=scope_queued``
    * - tb.desc_errors
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=desc_errors``
    * - tb.scope_near_full
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=scope_near_full``
    * - tb.stream_overrun
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=stream_overrun``
    * - tb.stream_long_high_fast
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=stream_long_high_fast``
    * - tb.average_slow_offset
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=average_slow_offset``
    * - tb.average_offset_slow
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=average_offset_slow``
    * - tb.histo_beside_measures
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=histo_beside_measures``
    * - tb.stream_defaults
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=stream_defaults``
    * - tb.average_exact
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=average_exact``
    * - tb.average_no_stale
      - top-level test
-     - not run
+     - passes in both simulators
      - ``make test-top T=average_no_stale``
    * - timing_loop
      - unit bench
-     - not run
+     - passes in both simulators
      - ``make test-unit T=timing_loop``
    * - timing_phase_sweep
      - unit bench
-     - not run
+     - fails in both simulators (known failure, 0.0330 T on one gate)
      - ``make test-unit T=timing_phase_sweep``
+   * - timing_residual_sweep
+     - unit bench
+     - fails in both simulators (known failure, 19 of 216 gates)
+     - ``make test-unit T=timing_residual_sweep``
    * - detector_stream
      - unit bench
-     - pass, seed 1
+     - passes in both simulators
      - ``make test-unit T=detector_stream``
    * - equalizer_ctx
      - unit bench
-     - pass, seeds 1 and 2
+     - passes in both simulators
      - ``make test-unit T=equalizer_ctx``
    * - dma_random
      - unit bench
-     - pass, seeds 1 to 3
+     - passes in both simulators
      - ``make test-unit T=dma_random``
    * - averager_banks
      - unit bench
-     - not run
+     - passes in both simulators
      - ``make test-unit T=averager_banks``
    * - averager_calc
      - unit bench
-     - pass, seed 1
+     - passes in both simulators
      - ``make test-unit T=averager_calc``
    * - averager_ends
      - unit bench
-     - pass, seed 1
+     - passes in both simulators
      - ``make test-unit T=averager_ends``
    * - capture_latency
      - unit bench
-     - pass, seed 1
+     - passes in both simulators
      - ``make test-unit T=capture_latency``
    * - capture_scope
      - unit bench
-     - pass, seed 1
+     - passes in both simulators
      - ``make test-unit T=capture_scope``
    * - checker_user
      - unit bench
-     - pass, seed 1
+     - passes in both simulators
      - ``make test-unit T=checker_user``
    * - cmdq_csr
      - unit bench
-     - pass, seed 1
+     - passes in both simulators
      - ``make test-unit T=cmdq_csr``
    * - stream_gates
      - unit bench
-     - pass, seed 1
+     - passes in both simulators
      - ``make test-unit T=stream_gates``
    * - detector proof
      - proof
