@@ -64,6 +64,20 @@ def finish(bench, build_dir):
 # ---------------------------------------------------------------------------
 # Registers
 # ---------------------------------------------------------------------------
+
+def expect_reset_registers(s, windows=True):
+    """Reads of the setup registers, DMA windows, ring indexes and counters at their reset values."""
+    for name, value in RESET_VALUES.items():
+        s.rd(name, value)
+    if windows:
+        for offset in range(0, 0x50, 4):
+            if offset % 16 != 12:
+                s.rd(scr.REG["DMA_WINDOW0"] + offset, 0)
+    s.rd("RING_WR", 0)
+    s.rd("RING_RD", 0)
+    for i in range(checker.COUNTERS):
+        s.rdcnt(i, 0)
+
 @test
 def regs_reset(build_dir):
     """Reset values, field masks, read-only and unmapped addresses, IRQ."""
@@ -81,15 +95,7 @@ def regs_reset(build_dir):
     s.rd("CHANNEL_ID", 0)
     s.rd("DET_LATENCY", 256)
     s.rd("QUEUE_STATUS", 0x200)
-    for name, value in RESET_VALUES.items():
-        s.rd(name, value)
-    for offset in range(0, 0x50, 4):
-        if offset % 16 != 12:
-            s.rd(scr.REG["DMA_WINDOW0"] + offset, 0)
-    s.rd("RING_WR", 0)
-    s.rd("RING_RD", 0)
-    for i in range(checker.COUNTERS):
-        s.rdcnt(i, 0)
+    expect_reset_registers(s)
 
     s.comment("fields keep only their listed bits")
     rng = np.random.default_rng(3)

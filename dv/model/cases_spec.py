@@ -11,7 +11,7 @@ import channel
 import checker
 import script as scr
 from bench import CUSTOM_TARGET, DRAIN_CYCLES, RECORD_TIMEOUT, Bench
-from cases import RESET_VALUES, check, expect_abort, finish, test, user_pattern
+from cases import RESET_VALUES, check, expect_abort, expect_reset_registers, finish, test, user_pattern
 
 CAPTURE_CLIENT = 1
 CAPTURE_BASE = 0x21_0000_0000
@@ -147,16 +147,7 @@ def reset_timing(build_dir):
         s.rd("IRQ_ENABLE", 0)
         s.irq(0)
         s.rd("CHANNEL_ID", 0)
-        for name, value in RESET_VALUES.items():
-            s.rd(name, value)
-        if windows:
-            for offset in range(0, 0x50, 4):
-                if offset % 16 != 12:
-                    s.rd(scr.REG["DMA_WINDOW0"] + offset, 0)
-        s.rd("RING_WR", 0)
-        s.rd("RING_RD", 0)
-        for i in range(checker.COUNTERS):
-            s.rdcnt(i, 0)
+        expect_reset_registers(s, windows)
 
     s.timeout(last.fall_cycle + 200000)
     strict_reset(s)

@@ -249,10 +249,8 @@ module tb;
     host.read(address, data, response);
   endtask
 
-  task automatic host_write(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
-                            input logic [1:0] expected);
-    logic [1:0] response;
-    axil_write(address, data, response);
+  task automatic judge_write(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                             input logic [1:0] response, input logic [1:0] expected);
     if (response !== expected) begin
       fail($sformatf(
            "write %03h = %08h answered %0d, expected %0d", address, data, response, expected));
@@ -261,11 +259,9 @@ module tb;
     end
   endtask
 
-  task automatic host_read(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] expected,
-                           input logic [31:0] mask, input logic [1:0] expected_response);
-    logic [31:0] data;
-    logic [ 1:0] response;
-    axil_read(address, data, response);
+  task automatic judge_read(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                            input logic [1:0] response, input logic [31:0] expected,
+                            input logic [31:0] mask, input logic [1:0] expected_response);
     if (response !== expected_response || (data & mask) !== (expected & mask)) begin
       fail($sformatf(
            "read %03h = %08h resp %0d, expected %08h mask %08h resp %0d",
@@ -279,6 +275,21 @@ module tb;
     end else begin
       pass_check();
     end
+  endtask
+
+  task automatic host_write(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                            input logic [1:0] expected);
+    logic [1:0] response;
+    axil_write(address, data, response);
+    judge_write(address, data, response, expected);
+  endtask
+
+  task automatic host_read(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] expected,
+                           input logic [31:0] mask, input logic [1:0] expected_response);
+    logic [31:0] data;
+    logic [ 1:0] response;
+    axil_read(address, data, response);
+    judge_read(address, data, response, expected, mask, expected_response);
   endtask
 
   task automatic read_counter(input int counter, output logic [CNT_W-1:0] value);
@@ -629,12 +640,7 @@ module tb;
       return;
     end
     host.finish_write(response);
-    if (response !== expected) begin
-      fail($sformatf(
-           "write %03h = %08h answered %0d, expected %0d", address, data, response, expected));
-    end else begin
-      pass_check();
-    end
+    judge_write(address, data, response, expected);
   endtask
 
   // AR and RREADY offered for the next edge only
@@ -654,19 +660,7 @@ module tb;
     end
     do @(posedge clk); while (!host.rvalid);
     host.rready <= 1'b0;
-    if (host.rresp !== expected_response || (host.rdata & mask) !== (expected & mask)) begin
-      fail($sformatf(
-           "read %03h = %08h resp %0d, expected %08h mask %08h resp %0d",
-           address,
-           host.rdata,
-           host.rresp,
-           expected,
-           mask,
-           expected_response
-           ));
-    end else begin
-      pass_check();
-    end
+    judge_read(address, host.rdata, host.rresp, expected, mask, expected_response);
   endtask
 
   // AW, W and BREADY at once. The gap to the previous timed write is
@@ -682,11 +676,8 @@ module tb;
     if (previous >= 0 && timed_write_cycle - previous < 2) begin
       fail($sformatf("write %03h accepted in cycle w + %0d of the previous write", address,
                      timed_write_cycle - previous));
-    end else if (response !== expected) begin
-      fail($sformatf(
-           "write %03h = %08h answered %0d, expected %0d", address, data, response, expected));
     end else begin
-      pass_check();
+      judge_write(address, data, response, expected);
     end
   endtask
 
