@@ -73,16 +73,7 @@ interface wgx_axil_host
     if (timed) bready <= 1'b1;
     while (!(address_done && data_done)) begin
       @(posedge clk);
-      if (awvalid && awready) begin
-        address_done = 1'b1;
-        awvalid <= 1'b0;
-        last_write_cycle = cycle;
-      end
-      if (wvalid && wready) begin
-        data_done = 1'b1;
-        wvalid <= 1'b0;
-        last_write_cycle = cycle;
-      end
+      take_address_data(address_done, data_done);
       waited++;
       if (waited >= delay && !address_sent) begin
         address_sent = 1'b1;
@@ -98,6 +89,20 @@ interface wgx_axil_host
     do @(posedge clk); while (!bvalid);
     response = bresp;
     bready <= 1'b0;
+  endtask
+
+  // Run after an edge: drops AW and W where they were taken at that edge
+  task automatic take_address_data(inout bit address_done, inout bit data_done);
+    if (awvalid && awready) begin
+      address_done = 1'b1;
+      awvalid <= 1'b0;
+      last_write_cycle = cycle;
+    end
+    if (wvalid && wready) begin
+      data_done = 1'b1;
+      wvalid <= 1'b0;
+      last_write_cycle = cycle;
+    end
   endtask
 
   // Offers AW and W together for the next rising edge only, and tells

@@ -725,14 +725,7 @@ module tb;
         read_data = host.rdata;
         host.rready <= 1'b0;
       end
-      if (host.awvalid && host.awready) begin
-        address_done = 1'b1;
-        host.awvalid <= 1'b0;
-      end
-      if (host.wvalid && host.wready) begin
-        data_done = 1'b1;
-        host.wvalid <= 1'b0;
-      end
+      host.take_address_data(address_done, data_done);
       if (host.arvalid && host.arready) begin
         read_cycle = cycle;
         host.arvalid <= 1'b0;
@@ -780,14 +773,7 @@ module tb;
     host.bready  <= 1'b0;
     while (!(address_done && data_done)) begin
       @(posedge clk);
-      if (host.awvalid && host.awready) begin
-        address_done = 1'b1;
-        host.awvalid <= 1'b0;
-      end
-      if (host.wvalid && host.wready) begin
-        data_done = 1'b1;
-        host.wvalid <= 1'b0;
-      end
+      host.take_address_data(address_done, data_done);
     end
     $display("tb: write %03h accepted in cycle %0d, response left unanswered", address, cycle);
     pass_check();
