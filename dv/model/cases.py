@@ -47,6 +47,15 @@ def test(function):
     return function
 
 
+def test_table(function, rows):
+    """Registers a test a row, calling function with build_dir and the row's arguments."""
+    for name, arguments in rows.items():
+        def run(build_dir, arguments=arguments):
+            return function(build_dir, *arguments)
+        run.__name__ = name
+        TESTS[name] = run
+
+
 def check(name):
     """Post-run check of a test: function(gen_dir, run_dir) returns a list of errors."""
     def register(function):
@@ -363,28 +372,14 @@ def gate_lengths(build_dir):
     return unbounded_measure(build_dir, 3.6, 0.0, samples)
 
 
-@test
-def rate_low_slow(build_dir):
-    """1.92 Gb/s with the media 0.2% slow."""
-    return unbounded_measure(build_dir, 1.92, -0.002, [4200, 4111, 4400, 4150], pw50=2.0)
-
-
-@test
-def rate_low_fast(build_dir):
-    """1.92 Gb/s with the media 0.2% fast."""
-    return unbounded_measure(build_dir, 1.92, 0.002, [4200, 4111, 4400, 4150], pw50=2.0)
-
-
-@test
-def rate_high_slow(build_dir):
-    """3.6 Gb/s with the media 0.2% slow."""
-    return unbounded_measure(build_dir, 3.6, -0.002, [4200, 4111, 4400, 4150])
-
-
-@test
-def rate_high_fast(build_dir):
-    """3.6 Gb/s with the media 0.2% fast."""
-    return unbounded_measure(build_dir, 3.6, 0.002, [4200, 4111, 4400, 4150])
+# Rate and media speed
+RATE_GATE_SAMPLES = [4200, 4111, 4400, 4150]
+test_table(unbounded_measure, {
+    "rate_low_slow":  (1.92, -0.002, RATE_GATE_SAMPLES, 2.0),
+    "rate_low_fast":  (1.92,  0.002, RATE_GATE_SAMPLES, 2.0),
+    "rate_high_slow": (3.6,  -0.002, RATE_GATE_SAMPLES),
+    "rate_high_fast": (3.6,   0.002, RATE_GATE_SAMPLES),
+})
 
 
 @test

@@ -11,7 +11,7 @@ import channel
 import checker
 import script as scr
 from bench import CUSTOM_TARGET, Bench, DRAIN_CYCLES, RECORD_TIMEOUT
-from cases import check, expect_abort, finish, test, user_pattern, window_words
+from cases import check, expect_abort, finish, test, test_table, user_pattern, window_words
 
 AVERAGER_CLIENT = 3
 AVERAGE_BASE = 0x20_0000_0000
@@ -370,58 +370,20 @@ def pw50_case(build_dir, rate, density, phase_offset=0, seed=31, gates=11):
     return finish(bench, build_dir)
 
 
-@test
-def pw50_low_15(build_dir):
-    """PW50/T 1.5 at 1.92 Gb/s."""
-    return pw50_case(build_dir, 1.92, 1.5)
-
-
-@test
-def pw50_low_20(build_dir):
-    """PW50/T 2.0 at 1.92 Gb/s."""
-    return pw50_case(build_dir, 1.92, 2.0)
-
-
-@test
-def pw50_low_25(build_dir):
-    """PW50/T 2.5 at 1.92 Gb/s."""
-    return pw50_case(build_dir, 1.92, 2.5)
-
-
-@test
-def pw50_low_30(build_dir):
-    """PW50/T 3.0 at 1.92 Gb/s."""
-    return pw50_case(build_dir, 1.92, 3.0)
-
-
-@test
-def pw50_high_15(build_dir):
-    """PW50/T 1.5 at 3.6 Gb/s."""
-    return pw50_case(build_dir, 3.6, 1.5)
-
-
-@test
-def pw50_high_20(build_dir):
-    """PW50/T 2.0 at 3.6 Gb/s."""
-    return pw50_case(build_dir, 3.6, 2.0)
-
-
-@test
-def pw50_high_25(build_dir):
-    """PW50/T 2.5 at 3.6 Gb/s."""
-    return pw50_case(build_dir, 3.6, 2.5)
-
-
-@test
-def pw50_high_30(build_dir):
-    """PW50/T 3.0 at 3.6 Gb/s."""
-    return pw50_case(build_dir, 3.6, 3.0)
-
-
-@test
-def pw50_off_grid(build_dir):
-    """PW50/T 1.5 at 1.92 Gb/s with the peak moved T/8 off the sub-phase grid."""
-    return pw50_case(build_dir, 1.92, 1.5, phase_offset=1 << 13)
+# PW50/T at rate and density
+#
+# pw50_off_grid moves the peak T/8 off the sub-phase grid.
+test_table(pw50_case, {
+    "pw50_low_15":   (1.92, 1.5),
+    "pw50_low_20":   (1.92, 2.0),
+    "pw50_low_25":   (1.92, 2.5),
+    "pw50_low_30":   (1.92, 3.0),
+    "pw50_high_15":  (3.6,  1.5),
+    "pw50_high_20":  (3.6,  2.0),
+    "pw50_high_25":  (3.6,  2.5),
+    "pw50_high_30":  (3.6,  3.0),
+    "pw50_off_grid": (1.92, 1.5, 1 << 13),
+})
 
 
 # ---------------------------------------------------------------------------

@@ -11,7 +11,7 @@ import checker
 import data
 import script as scr
 from bench import Bench, RECORD_TIMEOUT
-from cases import check, expect_abort, finish, test
+from cases import check, expect_abort, finish, test, test_table
 
 STREAM_BASE = 0x30_0000_0000
 CAPTURE_BASE = 0x31_0000_0000
@@ -269,52 +269,20 @@ def stream_case(build_dir, rate, freq_offset, gate_count, samples, ready=60):
     return finish(bench, build_dir)
 
 
-@test
-def stream_gates_low_slow(build_dir):
-    """Eight 4,096-bit gates 64 cycles apart at 1.92 Gb/s -0.2%, bits and flags."""
-    return stream_case(build_dir, 1.92, -0.002, 8, GATE_BITS)
-
-
-@test
-def stream_gates_low_fast(build_dir):
-    """Eight 4,096-bit gates 64 cycles apart at 1.92 Gb/s +0.2%, bits and flags."""
-    return stream_case(build_dir, 1.92, 0.002, 8, GATE_BITS)
-
-
-@test
-def stream_gates_high_slow(build_dir):
-    """Eight 4,096-bit gates 64 cycles apart at 3.6 Gb/s -0.2%, bits and flags."""
-    return stream_case(build_dir, 3.6, -0.002, 8, GATE_BITS)
-
-
-@test
-def stream_gates_high_fast(build_dir):
-    """Eight 4,096-bit gates 64 cycles apart at 3.6 Gb/s +0.2%, bits and flags."""
-    return stream_case(build_dir, 3.6, 0.002, 8, GATE_BITS)
-
-
-@test
-def stream_long_low_slow(build_dir):
-    """One gate of more than 10^6 bits at 1.92 Gb/s -0.2%, port ready 60%."""
-    return stream_case(build_dir, 1.92, -0.002, 1, LONG_GATE_BITS)
-
-
-@test
-def stream_long_low_fast(build_dir):
-    """One gate of more than 10^6 bits at 1.92 Gb/s +0.2%, port ready 60%."""
-    return stream_case(build_dir, 1.92, 0.002, 1, LONG_GATE_BITS)
-
-
-@test
-def stream_long_high_slow(build_dir):
-    """One gate of more than 10^6 bits at 3.6 Gb/s -0.2%, port ready 60%."""
-    return stream_case(build_dir, 3.6, -0.002, 1, LONG_GATE_BITS)
-
-
-@test
-def stream_long_high_fast(build_dir):
-    """One gate of more than 10^6 bits at 3.6 Gb/s +0.2%, port ready 60% (R12)."""
-    return stream_case(build_dir, 3.6, 0.002, 1, LONG_GATE_BITS)
+# Streams at rate and media speed
+#
+# The gates flavour has eight 4,096-bit gates 64 cycles apart, the long one a
+# single gate of more than 10^6 bits. The port is ready 60% of cycles.
+test_table(stream_case, {
+    "stream_gates_low_slow":  (1.92, -0.002, 8, GATE_BITS),
+    "stream_gates_low_fast":  (1.92,  0.002, 8, GATE_BITS),
+    "stream_gates_high_slow": (3.6,  -0.002, 8, GATE_BITS),
+    "stream_gates_high_fast": (3.6,   0.002, 8, GATE_BITS),
+    "stream_long_low_slow":   (1.92, -0.002, 1, LONG_GATE_BITS),
+    "stream_long_low_fast":   (1.92,  0.002, 1, LONG_GATE_BITS),
+    "stream_long_high_slow":  (3.6,  -0.002, 1, LONG_GATE_BITS),
+    "stream_long_high_fast":  (3.6,   0.002, 1, LONG_GATE_BITS),  # R12
+})
 
 
 @test
@@ -1202,28 +1170,13 @@ def mm_gain(bench, stimulus, info, step=0.02):
     return (means[1] - means[0]) / (2 * step)
 
 
-@test
-def timing_low_slow(build_dir):
-    """Residual phase below 3% of T from 300 T after preamble start, 1.92 Gb/s -0.2%."""
-    return timing_case(build_dir, 1.92, -0.002)
-
-
-@test
-def timing_low_fast(build_dir):
-    """Residual phase below 3% of T from 300 T after preamble start, 1.92 Gb/s +0.2%."""
-    return timing_case(build_dir, 1.92, 0.002)
-
-
-@test
-def timing_high_slow(build_dir):
-    """Residual phase below 3% of T from 300 T after preamble start, 3.6 Gb/s -0.2%."""
-    return timing_case(build_dir, 3.6, -0.002)
-
-
-@test
-def timing_high_fast(build_dir):
-    """Residual phase below 3% of T from 300 T after preamble start, 3.6 Gb/s +0.2%."""
-    return timing_case(build_dir, 3.6, 0.002)
+# Residual phase at rate and media speed
+test_table(timing_case, {
+    "timing_low_slow":  (1.92, -0.002),
+    "timing_low_fast":  (1.92,  0.002),
+    "timing_high_slow": (3.6,  -0.002),
+    "timing_high_fast": (3.6,   0.002),
+})
 
 
 def signed(value, bits):

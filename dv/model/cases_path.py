@@ -11,7 +11,7 @@ import checker
 import calibrate
 import reference
 from bench import CUSTOM_TARGET, Bench, DRAIN_CYCLES, RECORD_TIMEOUT
-from cases import expect_abort, finish, test, user_pattern
+from cases import expect_abort, finish, test, test_table, user_pattern
 
 
 def mark_with_errors(flips, mark=0x1ACFFC1D):
@@ -332,91 +332,29 @@ def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0), s
     return finish(bench, build_dir)
 
 
-@test
-def snr_sweep(build_dir):
-    """SNR against the model at 1.92 Gb/s, PW50/T 2.0."""
-    return snr_case(build_dir, 1.92, 2.0, seed=4)
-
-
-@test
-def snr_sweep_mid(build_dir):
-    """SNR against the model at 2.7 Gb/s, PW50/T 2.5."""
-    return snr_case(build_dir, 2.7, 2.5, seed=5)
-
-
-@test
-def snr_sweep_high(build_dir):
-    """SNR against the model at 3.6 Gb/s, PW50/T 2.5."""
-    return snr_case(build_dir, 3.6, 2.5, seed=6)
-
-
-@test
-def snr_sweep_3000(build_dir):
-    """SNR against the model at 3.0 Gb/s, PW50/T 2.5."""
-    return snr_case(build_dir, 3.0, 2.5, seed=11)
-
-
-@test
-def snr_sweep_3300(build_dir):
-    """SNR against the model at 3.3 Gb/s, PW50/T 2.5."""
-    return snr_case(build_dir, 3.3, 2.5, seed=12)
-
-
-@test
-def snr_sweep_pw20(build_dir):
-    """SNR against the model at 2.7 Gb/s, PW50/T 2.0, more readback near the ADC Nyquist."""
-    return snr_case(build_dir, 2.7, 2.0, seed=13)
-
-
-@test
-def snr_sweep_pw15_low(build_dir):
-    """SNR at 12 and 30 dB against the model at 1.92 Gb/s, PW50/T 1.5."""
-    return snr_case(build_dir, 1.92, 1.5, seed=21, targets_db=(12.0, 30.0))
-
-
-@test
-def snr_sweep_pw15_mid(build_dir):
-    """SNR at 12 and 30 dB against the model at 2.7 Gb/s, PW50/T 1.5."""
-    return snr_case(build_dir, 2.7, 1.5, seed=22, targets_db=(12.0, 30.0))
-
-
-@test
-def snr_sweep_pw15_high(build_dir):
-    """SNR at 12 and 30 dB against the model at 3.6 Gb/s, PW50/T 1.5.
-
-    The readback aliases so much on this channel that its noise-free floor
-    is about 23.7 dB, so the second gate runs nearly without noise at that
-    floor and not at 30 dB.
-    """
-    return snr_case(build_dir, 3.6, 1.5, seed=23, targets_db=(12.0, 30.0))
-
-
-@test
-def snr_sweep_pw15_ctf(build_dir):
-    """SNR at 12 and 30 dB at 3.6 Gb/s, PW50/T 1.5, with a low-pass ahead of the ADC.
-
-    A zero-phase low-pass at 0.45 cycles per sample stands for the channel's
-    continuous-time filter and lifts the noise-free floor above 30 dB.
-    """
-    return snr_case(build_dir, 3.6, 1.5, seed=27, targets_db=(12.0, 30.0), signal_band=0.45)
-
-
-@test
-def snr_sweep_pw30_low(build_dir):
-    """SNR at 12 and 30 dB against the model at 1.92 Gb/s, PW50/T 3.0."""
-    return snr_case(build_dir, 1.92, 3.0, seed=24, targets_db=(12.0, 30.0))
-
-
-@test
-def snr_sweep_pw30_mid(build_dir):
-    """SNR at 12 and 30 dB against the model at 2.7 Gb/s, PW50/T 3.0."""
-    return snr_case(build_dir, 2.7, 3.0, seed=25, targets_db=(12.0, 30.0))
-
-
-@test
-def snr_sweep_pw30_high(build_dir):
-    """SNR at 12 and 30 dB against the model at 3.6 Gb/s, PW50/T 3.0."""
-    return snr_case(build_dir, 3.6, 3.0, seed=26, targets_db=(12.0, 30.0))
+# SNR sweeps at rate, PW50/T and seed
+#
+# At 3.6 Gb/s and PW50/T 1.5 the readback aliases so much that the noise-free
+# floor is about 23.7 dB, so the second gate of snr_sweep_pw15_high runs nearly
+# without noise at that floor rather than at 30 dB. snr_sweep_pw15_ctf adds a
+# zero-phase low-pass at 0.45 cycles per sample ahead of the ADC, standing for
+# the channel's continuous-time filter, which lifts that floor above 30 dB.
+ENDS_DB = (12.0, 30.0)
+test_table(snr_case, {
+    "snr_sweep":           (1.92, 2.0,  4),
+    "snr_sweep_mid":       (2.7,  2.5,  5),
+    "snr_sweep_high":      (3.6,  2.5,  6),
+    "snr_sweep_3000":      (3.0,  2.5, 11),
+    "snr_sweep_3300":      (3.3,  2.5, 12),
+    "snr_sweep_pw20":      (2.7,  2.0, 13),
+    "snr_sweep_pw15_low":  (1.92, 1.5, 21, ENDS_DB),
+    "snr_sweep_pw15_mid":  (2.7,  1.5, 22, ENDS_DB),
+    "snr_sweep_pw15_high": (3.6,  1.5, 23, ENDS_DB),
+    "snr_sweep_pw15_ctf":  (3.6,  1.5, 27, ENDS_DB, 0.45),
+    "snr_sweep_pw30_low":  (1.92, 3.0, 24, ENDS_DB),
+    "snr_sweep_pw30_mid":  (2.7,  3.0, 25, ENDS_DB),
+    "snr_sweep_pw30_high": (3.6,  3.0, 26, ENDS_DB),
+})
 
 
 def noise_for_ber(config, levels, target_ber=1e-3, bits=100000):
