@@ -20,12 +20,38 @@ def mark_with_errors(flips, mark=0x1ACFFC1D):
     return mark
 
 
+def measure_to_end(bench, pattern, model, last, cookie, status):
+    """An unbounded measure up to gate last that ends by itself with status."""
+    s = bench.script
+    s.timeout(last.fall_cycle + 100000)
+    bench.start()
+    bench.push_measure(pattern, "epr4", 0, cookie=cookie)
+    s.play()
+    s.ring(1, last.fall_cycle + RECORD_TIMEOUT)
+    bench.expect_measure(model, cookie, status)
+    s.wait_play()
+
+
+def aborted_measure(bench, pattern, model, last, cookie, ranges=None):
+    """An unbounded measure aborted with cookie + 1 once gate last has drained."""
+    s = bench.script
+    s.timeout(last.fall_cycle + 100000)
+    bench.start()
+    bench.push_measure(pattern, "epr4", 0, cookie=cookie)
+    s.play()
+    s.wait_line(last.fall_cycle + DRAIN_CYCLES)
+    bench.push_abort(cookie + 1)
+    s.ring(2, RECORD_TIMEOUT)
+    bench.expect_measure(model, cookie, "ABORTED", ranges=ranges)
+    expect_abort(bench, cookie + 1)
+    s.wait_play()
+
+
 @test
 def sync_fail(build_dir):
     """Mark within tolerance, one bit too many, marks outside the window, then SYNC_FAIL."""
     setup = checker.Setup(custom_target=CUSTOM_TARGET, lock_fail=8)
     bench = Bench(rate=3.0, pw50=2.5, setup=setup)
-    s = bench.script
     infos = [bench.gate("prbs11", samples=4300, sync=mark_with_errors((0, 9, 31))),
              bench.gate("prbs11", samples=4300, sync=mark_with_errors((1, 2, 3, 30))),
              bench.gate("prbs11", samples=4300),
@@ -35,13 +61,7 @@ def sync_fail(build_dir):
              bench.gate("prbs11", samples=4300, sync=False),
              bench.gate("prbs11", samples=4300)]
     model = bench.measure_model("prbs11", "epr4", 0, infos)
-    s.timeout(infos[-1].fall_cycle + 100000)
-    bench.start()
-    bench.push_measure("prbs11", "epr4", 0, cookie=0x700)
-    s.play()
-    s.ring(1, infos[-1].fall_cycle + RECORD_TIMEOUT)
-    bench.expect_measure(model, 0x700, "SYNC_FAIL")
-    s.wait_play()
+    measure_to_end(bench, "prbs11", model, infos[-1], 0x700, "SYNC_FAIL")
     bench.notes.update(status=model.status, sync=[g.sync_index for g in model.gates])
     return finish(bench, build_dir)
 
@@ -51,20 +71,13 @@ def lock_fail(build_dir):
     """Gates whose data never lock end the measure with LOCK_FAIL."""
     setup = checker.Setup(custom_target=CUSTOM_TARGET, lock_fail=3, sync_fail=8)
     bench = Bench(rate=3.0, pw50=2.5, setup=setup)
-    s = bench.script
     infos = [bench.gate("prbs15", samples=4300),
              bench.gate("prbs9", samples=4300),
              bench.gate("prbs9", samples=4300),
              bench.gate("prbs15", samples=4300, data_level=0),
              bench.gate("prbs15", samples=4300)]
     model = bench.measure_model("prbs15", "epr4", 0, infos)
-    s.timeout(infos[-1].fall_cycle + 100000)
-    bench.start()
-    bench.push_measure("prbs15", "epr4", 0, cookie=0x710)
-    s.play()
-    s.ring(1, infos[-1].fall_cycle + RECORD_TIMEOUT)
-    bench.expect_measure(model, 0x710, "LOCK_FAIL")
-    s.wait_play()
+    measure_to_end(bench, "prbs15", model, infos[-1], 0x710, "LOCK_FAIL")
     bench.notes.update(status=model.status, gates=model.counter("GATES"))
     return finish(bench, build_dir)
 
@@ -74,16 +87,9 @@ def lock_fail_bits(build_dir):
     """A lasting loss inside an unbounded gate ends with LOCK_FAIL after lock_fail_bits."""
     setup = checker.Setup(custom_target=CUSTOM_TARGET, lock_fail=0, lock_fail_bits=3000)
     bench = Bench(rate=3.0, pw50=2.5, setup=setup)
-    s = bench.script
     info = bench.gate("prbs23", samples=14000, edits=[("burst", 2500, 9000)])
     model = bench.measure_model("prbs23", "epr4", 0, [info])
-    s.timeout(info.fall_cycle + 100000)
-    bench.start()
-    bench.push_measure("prbs23", "epr4", 0, cookie=0x720)
-    s.play()
-    s.ring(1, info.fall_cycle + RECORD_TIMEOUT)
-    bench.expect_measure(model, 0x720, "LOCK_FAIL")
-    s.wait_play()
+    measure_to_end(bench, "prbs23", model, info, 0x720, "LOCK_FAIL")
     bench.notes.update(status=model.status, end=model.gates[0].end,
                        loss=model.gates[0].loss_bits)
     return finish(bench, build_dir)
@@ -94,7 +100,6 @@ def lock_fail_sync_gap(build_dir):
     """A gate without a mark neither counts toward nor ends the run of gates without lock."""
     setup = checker.Setup(custom_target=CUSTOM_TARGET, lock_fail=3, sync_fail=8)
     bench = Bench(rate=3.0, pw50=2.5, setup=setup)
-    s = bench.script
     infos = [bench.gate("prbs9", samples=4300),
              bench.gate("prbs9", samples=4300),
              bench.gate("prbs15", samples=4300, sync=False),
@@ -103,13 +108,7 @@ def lock_fail_sync_gap(build_dir):
     model = bench.measure_model("prbs15", "epr4", 0, infos)
     if model.status != "LOCK_FAIL" or model.counter("GATES") != 4:
         raise RuntimeError(f"model ends {model.status} after {model.counter('GATES')} gates")
-    s.timeout(infos[-1].fall_cycle + 100000)
-    bench.start()
-    bench.push_measure("prbs15", "epr4", 0, cookie=0x715)
-    s.play()
-    s.ring(1, infos[-1].fall_cycle + RECORD_TIMEOUT)
-    bench.expect_measure(model, 0x715, "LOCK_FAIL")
-    s.wait_play()
+    measure_to_end(bench, "prbs15", model, infos[-1], 0x715, "LOCK_FAIL")
     bench.notes.update(status=model.status, gates=model.counter("GATES"),
                        sync=[g.sync_index for g in model.gates])
     return finish(bench, build_dir)
@@ -150,7 +149,6 @@ def slip_unresolved(build_dir):
 def relock_slip_prbs(build_dir):
     """Error events of every class, a burst that forces relock, and slips of +3 and -2."""
     bench = Bench(rate=3.0, pw50=2.5)
-    s = bench.script
     events = [("flip", 600, 1), ("flip", 700, 2), ("flip", 800, 1), ("flip", 802, 1),
               ("flip", 900, 1), ("flip", 906, 1), ("flip", 1000, 16), ("flip", 1100, 20),
               ("flip", 1200, 5), ("flip", 1300, 3), ("flip", 1304, 2)]
@@ -160,16 +158,7 @@ def relock_slip_prbs(build_dir):
     third = bench.gate("prbs15", samples=9000, edits=[("insert", 2000, 3), ("delete", 5000, 2)])
     infos = [first, second, third]
     model = bench.measure_model("prbs15", "epr4", 0, infos)
-    s.timeout(third.fall_cycle + 100000)
-    bench.start()
-    bench.push_measure("prbs15", "epr4", 0, cookie=0x730)
-    s.play()
-    s.wait_line(third.fall_cycle + DRAIN_CYCLES)
-    bench.push_abort(0x731)
-    s.ring(2, RECORD_TIMEOUT)
-    bench.expect_measure(model, 0x730, "ABORTED")
-    expect_abort(bench, 0x731)
-    s.wait_play()
+    aborted_measure(bench, "prbs15", model, third, 0x730)
     bench.notes.update(slips=[g.slips for g in model.gates],
                        losses=[g.loss_bits for g in model.gates],
                        events=[model.counters[10 + k] for k in range(16)])
@@ -182,20 +171,10 @@ def slip_user(build_dir):
     user = user_pattern(1500, seed=33)
     setup = checker.Setup(custom_target=CUSTOM_TARGET, user_len=len(user))
     bench = Bench(rate=3.0, pw50=2.5, user=user, setup=setup)
-    s = bench.script
     infos = [bench.gate("user", samples=9000, edits=[("insert", 1500, 1), ("delete", 4000, 3)]),
              bench.gate("user", samples=6000, edits=[("burst", 2000, 300)])]
     model = bench.measure_model("user", "epr4", 0, infos)
-    s.timeout(infos[-1].fall_cycle + 100000)
-    bench.start()
-    bench.push_measure("user", "epr4", 0, cookie=0x740)
-    s.play()
-    s.wait_line(infos[-1].fall_cycle + DRAIN_CYCLES)
-    bench.push_abort(0x741)
-    s.ring(2, RECORD_TIMEOUT)
-    bench.expect_measure(model, 0x740, "ABORTED")
-    expect_abort(bench, 0x741)
-    s.wait_play()
+    aborted_measure(bench, "user", model, infos[-1], 0x740)
     bench.notes.update(slips=[g.slips for g in model.gates],
                        losses=[g.loss_bits for g in model.gates])
     return finish(bench, build_dir)
@@ -205,7 +184,6 @@ def slip_user(build_dir):
 def erased_region(build_dir):
     """Erased media inside a gate: lock is lost and regained, no bit is lost."""
     bench = Bench(rate=3.0, pw50=2.5)
-    s = bench.script
     info = bench.gate("prbs15", samples=9000, edits=[("erase", 3000, 300, 0)])
     model = bench.measure_model("prbs15", "epr4", 0, [info])
     stages = 15
@@ -217,16 +195,7 @@ def erased_region(build_dir):
     }
     for k in range(16):
         ranges[f"EVENT_{k + 1}"] = (0, 300)
-    s.timeout(info.fall_cycle + 100000)
-    bench.start()
-    bench.push_measure("prbs15", "epr4", 0, cookie=0x750)
-    s.play()
-    s.wait_line(info.fall_cycle + DRAIN_CYCLES)
-    bench.push_abort(0x751)
-    s.ring(2, RECORD_TIMEOUT)
-    bench.expect_measure(model, 0x750, "ABORTED", ranges=ranges)
-    expect_abort(bench, 0x751)
-    s.wait_play()
+    aborted_measure(bench, "prbs15", model, info, 0x750, ranges=ranges)
     bench.notes.update(bits=model.counter("BITS"), losses=model.gates[0].loss_bits,
                        locks=model.gates[0].lock_bits)
     return finish(bench, build_dir)
@@ -487,21 +456,11 @@ def sync_window(build_dir):
     delay = 3
     setup = checker.Setup(custom_target=CUSTOM_TARGET, sync_start=240, sync_length=32)
     bench = Bench(rate=3.0, pw50=2.5, setup=setup)
-    s = bench.script
     marks = (256, 320, 200, 241, 270, 238, 273)
     infos = [bench.gate("prbs9", samples=4300, preamble=mark - delay, gap_cycles=600)
              for mark in marks]
     model = bench.measure_model("prbs9", "epr4", 0, infos)
-    s.timeout(infos[-1].fall_cycle + 100000)
-    bench.start()
-    bench.push_measure("prbs9", "epr4", 0, cookie=0xE0)
-    s.play()
-    s.wait_line(infos[-1].fall_cycle + DRAIN_CYCLES)
-    bench.push_abort(0xE1)
-    s.ring(2, RECORD_TIMEOUT)
-    bench.expect_measure(model, 0xE0, "ABORTED")
-    expect_abort(bench, 0xE1)
-    s.wait_play()
+    aborted_measure(bench, "prbs9", model, infos[-1], 0xE0)
     bench.notes.update(sync=[g.sync_index for g in model.gates])
     return finish(bench, build_dir)
 
@@ -511,23 +470,13 @@ def short_gates(build_dir):
     """Gates that end inside the search window, just after the mark, and a whole one."""
     setup = checker.Setup(custom_target=CUSTOM_TARGET, sync_fail=8, lock_fail=8)
     bench = Bench(rate=3.0, pw50=2.5, setup=setup)
-    s = bench.script
     delay = bench.delay("epr4")
     infos = [bench.gate("prbs11", samples=1500, sync=False, gap_cycles=600),
              bench.gate("prbs11", samples=256 + 32 + delay + 60, gap_cycles=600),
              bench.gate("prbs11", samples=256 + 32 + delay + 500, gap_cycles=600),
              bench.gate("prbs11", samples=4400, gap_cycles=600)]
     model = bench.measure_model("prbs11", "epr4", 0, infos)
-    s.timeout(infos[-1].fall_cycle + 100000)
-    bench.start()
-    bench.push_measure("prbs11", "epr4", 0, cookie=0xF0)
-    s.play()
-    s.wait_line(infos[-1].fall_cycle + DRAIN_CYCLES)
-    bench.push_abort(0xF1)
-    s.ring(2, RECORD_TIMEOUT)
-    bench.expect_measure(model, 0xF0, "ABORTED")
-    expect_abort(bench, 0xF1)
-    s.wait_play()
+    aborted_measure(bench, "prbs11", model, infos[-1], 0xF0)
     bench.notes.update(sync=[g.sync_index for g in model.gates],
                        data=[g.data_bits for g in model.gates])
     return finish(bench, build_dir)
@@ -540,17 +489,10 @@ def lock_fail_user(build_dir):
     setup = checker.Setup(custom_target=CUSTOM_TARGET, user_len=len(user), lock_fail=0,
                           lock_fail_bits=2500)
     bench = Bench(rate=2.4, pw50=2.2, user=user, setup=setup)
-    s = bench.script
     info = bench.gate("user", samples=12000,
                       edits=[("insert", 1800, 1), ("burst", 4000, 7000)])
     model = bench.measure_model("user", "epr4", 0, [info])
-    s.timeout(info.fall_cycle + 100000)
-    bench.start()
-    bench.push_measure("user", "epr4", 0, cookie=0xF8)
-    s.play()
-    s.ring(1, info.fall_cycle + RECORD_TIMEOUT)
-    bench.expect_measure(model, 0xF8, "LOCK_FAIL")
-    s.wait_play()
+    measure_to_end(bench, "user", model, info, 0xF8, "LOCK_FAIL")
     bench.notes.update(status=model.status, end=model.gates[0].end,
                        slips=model.gates[0].slips, losses=model.gates[0].loss_bits)
     return finish(bench, build_dir)
