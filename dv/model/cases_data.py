@@ -117,6 +117,12 @@ def stream_gates(bench, count, samples=GATE_BITS, gap_cycles=64, flips=FLIPS,
     return infos
 
 
+def stream_gate_bits(bench, count, **options):
+    """Stream gates and the PRBS15 bits detected in each."""
+    infos = stream_gates(bench, count, **options)
+    return infos, [data.gate_bits(bench, info, "prbs15") for info in infos]
+
+
 # ---------------------------------------------------------------------------
 # Stream regions judged after the run
 # ---------------------------------------------------------------------------
@@ -248,8 +254,7 @@ def stream_case(build_dir, rate, freq_offset, gate_count, samples, ready=60):
     bench = data_bench(rate, freq_offset)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, gate_count, samples=samples)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, gate_count, samples=samples)
     model = data.StreamModel(errors=True, gates=gate_count)
     for gate in gates:
         model.gate(gate)
@@ -295,8 +300,7 @@ def stream_defaults(build_dir):
     bench = data_bench(3.0)
     s = bench.script
     first, commit_model = commit_gate(bench, pattern="prbs7")
-    infos = stream_gates(bench, 3, samples=4300, gap_cycles=400)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 3, samples=4300, gap_cycles=400)
     s.timeout(infos[-1].fall_cycle + 200000)
     s.rd(scr.REG["DEFAULTS"], DEFAULTS_RESET)
     s.play()
@@ -316,8 +320,7 @@ def stream_bits_only(build_dir):
     bench = data_bench(3.0)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, 3, samples=4500, gap_cycles=64)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 3, samples=4500, gap_cycles=64)
     offset = 0x4000
     s.timeout(infos[-1].fall_cycle + 200000)
     s.play()
@@ -347,8 +350,7 @@ def stream_queued(build_dir):
     bench = data_bench(3.6)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, 14, samples=GATE_BITS)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 14, samples=GATE_BITS)
     region = 0x10000
     s.timeout(infos[-1].fall_cycle + 200000)
     s.axi_ready(60)
@@ -469,8 +471,7 @@ def stream_regions(build_dir):
     bench = data_bench(3.0)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, 4, samples=4300, gap_cycles=1500)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 4, samples=4300, gap_cycles=1500)
     region = 0x8000
     s.timeout(infos[-1].fall_cycle + 200000)
     s.axi_ready(80)
@@ -494,8 +495,7 @@ def stream_truncated(build_dir):
     bench = data_bench(3.0)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, 2, samples=4300, gap_cycles=400)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 2, samples=4300, gap_cycles=400)
     region = 256
     model = data.StreamModel(errors=True, gates=2, region_bytes=region)
     for gate in gates:
@@ -530,8 +530,7 @@ def stream_overrun(build_dir):
     bench = data_bench(3.6)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, 2, samples=30000, gap_cycles=64)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 2, samples=30000, gap_cycles=64)
     s.timeout(infos[-1].fall_cycle + 200000)
     s.wr("IRQ_ENABLE", IRQ_OVERRUN)
     s.play()
@@ -1546,8 +1545,7 @@ def engines_abort(build_dir):
     """An abort with all four engines active, mid-gate: ABORTED in engine order."""
     bench = data_bench(3.0)
     s = bench.script
-    infos = stream_gates(bench, 3, samples=4300, gap_cycles=64)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 3, samples=4300, gap_cycles=64)
     full = bench.measure_model("prbs15", "epr4", 0, infos[:2])
     ranges = {name: (0, full.counter(name)) for name in checker.COUNTER_NAMES}
     ranges["GATES"] = (2, 2)
