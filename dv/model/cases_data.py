@@ -1540,6 +1540,20 @@ def engines_together(build_dir):
     return finish(bench, build_dir)
 
 
+def start_all_engines(bench, last, cookie):
+    """An unbounded measure, scope, stream and histo, cookies from cookie up."""
+    s = bench.script
+    s.timeout(last.fall_cycle + 200000)
+    bench.start()
+    windows(bench)
+    s.axi_ready(70)
+    bench.push_measure("prbs15", "epr4", 0, cookie=cookie, adapt=False)
+    s.push(data.scope_descriptor("adc", "level", 512, 512, level=0x7FFF, cookie=cookie + 1))
+    s.push(data.stream_descriptor(0, errors=True, cookie=cookie + 2))
+    s.push(data.histo_descriptor("adc", 10, 0, 128, cookie=cookie + 3))
+    s.play()
+
+
 @test
 def engines_abort(build_dir):
     """An abort with all four engines active, mid-gate: ABORTED in engine order."""
@@ -1550,15 +1564,7 @@ def engines_abort(build_dir):
     ranges = {name: (0, full.counter(name)) for name in checker.COUNTER_NAMES}
     ranges["GATES"] = (2, 2)
     ranges["MSE"] = (0, max(full.counter("CHECKED"), 1) * 4096)
-    s.timeout(infos[-1].fall_cycle + 200000)
-    bench.start()
-    windows(bench)
-    s.axi_ready(70)
-    bench.push_measure("prbs15", "epr4", 0, cookie=0x7B0, adapt=False)
-    s.push(data.scope_descriptor("adc", "level", 512, 512, level=0x7FFF, cookie=0x7B1))
-    s.push(data.stream_descriptor(0, errors=True, cookie=0x7B2))
-    s.push(data.histo_descriptor("adc", 10, 0, 128, cookie=0x7B3))
-    s.play()
+    start_all_engines(bench, infos[-1], 0x7B0)
     s.wait_line(infos[1].rise_cycle + 550)
     s.rd("STATUS", 0xF, 0xF)
     bench.push_abort(0x7B4)
@@ -1590,15 +1596,7 @@ def engines_reset(build_dir):
     bench.stimulus_override = stimulus
     adc = data.gate_adc(stimulus, infos[3])
     bins = data.histogram(adc, 1, 100)
-    s.timeout(infos[-1].fall_cycle + 200000)
-    bench.start()
-    windows(bench)
-    s.axi_ready(70)
-    bench.push_measure("prbs15", "epr4", 0, cookie=0x7C0, adapt=False)
-    s.push(data.scope_descriptor("adc", "level", 512, 512, level=0x7FFF, cookie=0x7C1))
-    s.push(data.stream_descriptor(0, errors=True, cookie=0x7C2))
-    s.push(data.histo_descriptor("adc", 10, 0, 128, cookie=0x7C3))
-    s.play()
+    start_all_engines(bench, infos[-1], 0x7C0)
     s.wait_line(infos[1].rise_cycle + 300)
     s.rd("STATUS", 0xF, 0xF)
     s.reset(16)
