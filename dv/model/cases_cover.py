@@ -37,6 +37,18 @@ def average_window(bench):
     data.window_writes(bench.script, AVERAGE_CLIENT, AVERAGE_BASE, AVERAGE_WINDOW)
 
 
+def committed_gates(bench, count):
+    """The commit gate and count PRBS15 gates after it, played up to the commit record."""
+    s = bench.script
+    first, commit_model = commit_gate(bench)
+    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(count)]
+    s.timeout(infos[-1].fall_cycle + 200000)
+    s.play()
+    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
+    expect_commit(bench, commit_model)
+    return first, infos
+
+
 # ---------------------------------------------------------------------------
 # Scope
 # ---------------------------------------------------------------------------
@@ -121,12 +133,7 @@ def cover_histo_aborts(build_dir):
     """A histo aborted between its gates and one aborted in its readout on a slow port."""
     bench = data_bench(3.0)
     s = bench.script
-    first, commit_model = commit_gate(bench)
-    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(4)]
-    s.timeout(infos[-1].fall_cycle + 200000)
-    s.play()
-    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
-    expect_commit(bench, commit_model)
+    first, infos = committed_gates(bench, 4)
 
     s.comment("abort between the gates of a histo")
     s.wait_line(first.fall_cycle + 100)
@@ -161,14 +168,9 @@ def cover_bus_errors(build_dir):
     """An error response on the first data burst of a scope, a histo and a stream."""
     bench = data_bench(3.0)
     s = bench.script
-    first, commit_model = commit_gate(bench)
-    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(4)]
+    first, infos = committed_gates(bench, 4)
     stimulus, _ = channel.build_stimulus(bench.track)
     bench.stimulus_override = stimulus
-    s.timeout(infos[-1].fall_cycle + 200000)
-    s.play()
-    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
-    expect_commit(bench, commit_model)
     s.wr("IRQ_STATUS", 0x3F)
 
     s.comment("scope on the ADC probe, gate rise trigger")
@@ -297,12 +299,7 @@ def cover_stream_abort_between(build_dir):
     """A stream of three gates aborted after its first gate, while no gate is open."""
     bench = data_bench(3.0)
     s = bench.script
-    first, commit_model = commit_gate(bench)
-    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(3)]
-    s.timeout(infos[-1].fall_cycle + 200000)
-    s.play()
-    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
-    expect_commit(bench, commit_model)
+    first, infos = committed_gates(bench, 3)
     s.wait_line(first.fall_cycle + 100)
     s.push(data.stream_descriptor(3, cookie=0xA30))
     s.wait_line(infos[0].fall_cycle + 600)
