@@ -171,33 +171,23 @@ def cover_bus_errors(build_dir):
     first, infos = committed_gates(bench, 4)
     stimulus, _ = channel.build_stimulus(bench.track)
     bench.stimulus_override = stimulus
-    s.wr("IRQ_STATUS", 0x3F)
-
-    s.comment("scope on the ADC probe, gate rise trigger")
-    s.wait_line(first.fall_cycle + 100)
-    s.push(data.scope_descriptor("adc", "rise", 64, 64, cookie=0xA20))
-    s.axi_error(0)
-    s.ring(2, infos[0].fall_cycle + RECORD_TIMEOUT)
-    expect_ended(bench, "scope", "BUS_ERROR", 0xA20, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
-    s.rd("IRQ_STATUS", 0x8, 0x8)
-    s.wr("IRQ_STATUS", 0x3F)
-
-    s.comment("histo of the ADC over one gate")
-    s.wait_line(infos[0].fall_cycle + 100)
-    s.push(data.histo_descriptor("adc", 1, cookie=0xA21))
-    s.axi_error(0)
-    s.ring(3, infos[1].fall_cycle + RECORD_TIMEOUT)
-    expect_ended(bench, "histo", "BUS_ERROR", 0xA21, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
-    s.rd("IRQ_STATUS", 0x8, 0x8)
-    s.wr("IRQ_STATUS", 0x3F)
-
-    s.comment("stream of one gate")
-    s.wait_line(infos[1].fall_cycle + 100)
-    s.push(data.stream_descriptor(1, cookie=0xA22))
-    s.axi_error(0)
-    s.ring(4, infos[2].fall_cycle + RECORD_TIMEOUT)
-    expect_ended(bench, "stream", "BUS_ERROR", 0xA22, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
-    s.rd("IRQ_STATUS", 0x8, 0x8)
+    plan = [("scope on the ADC probe, gate rise trigger", "scope",
+             data.scope_descriptor("adc", "rise", 64, 64, cookie=0xA20)),
+            ("histo of the ADC over one gate", "histo",
+             data.histo_descriptor("adc", 1, cookie=0xA21)),
+            ("stream of one gate", "stream",
+             data.stream_descriptor(1, cookie=0xA22))]
+    previous = first
+    for k, (comment, opcode, words) in enumerate(plan):
+        s.wr("IRQ_STATUS", 0x3F)
+        s.comment(comment)
+        s.wait_line(previous.fall_cycle + 100)
+        s.push(words)
+        s.axi_error(0)
+        s.ring(k + 2, infos[k].fall_cycle + RECORD_TIMEOUT)
+        expect_ended(bench, opcode, "BUS_ERROR", 0xA20 + k, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
+        s.rd("IRQ_STATUS", 0x8, 0x8)
+        previous = infos[k]
     s.wait_play()
     return finish(bench, build_dir)
 
