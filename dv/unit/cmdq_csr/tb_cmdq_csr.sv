@@ -232,65 +232,27 @@ module tb;
                              int abort_delay = 6, bit keep_status = 0, bit open_region = 0,
                              logic [3:0] flags = '0);
     case (engine)
-      ENG_PRIMARY: begin
-        u_primary_unit.manual = manual;
-        u_primary_unit.delay = delay;
-        u_primary_unit.status = status;
-        u_primary_unit.abort_delay = abort_delay;
-        u_primary_unit.keep_status = keep_status;
-        u_primary_unit.open_region = open_region;
-        u_primary_unit.flags = flags;
-      end
-      ENG_CAPTURE: begin
-        u_capture_unit.manual = manual;
-        u_capture_unit.delay = delay;
-        u_capture_unit.status = status;
-        u_capture_unit.abort_delay = abort_delay;
-        u_capture_unit.keep_status = keep_status;
-        u_capture_unit.open_region = open_region;
-        u_capture_unit.flags = flags;
-      end
-      ENG_STREAM: begin
-        u_stream_unit.manual = manual;
-        u_stream_unit.delay = delay;
-        u_stream_unit.status = status;
-        u_stream_unit.abort_delay = abort_delay;
-        u_stream_unit.keep_status = keep_status;
-        u_stream_unit.open_region = open_region;
-        u_stream_unit.flags = flags;
-      end
-      default: begin
-        u_histo_unit.manual = manual;
-        u_histo_unit.delay = delay;
-        u_histo_unit.status = status;
-        u_histo_unit.abort_delay = abort_delay;
-        u_histo_unit.keep_status = keep_status;
-        u_histo_unit.open_region = open_region;
-        u_histo_unit.flags = flags;
-      end
+      ENG_PRIMARY: u_primary_unit.configure(manual, delay, status, abort_delay, keep_status,
+                                            open_region, flags);
+      ENG_CAPTURE: u_capture_unit.configure(manual, delay, status, abort_delay, keep_status,
+                                            open_region, flags);
+      ENG_STREAM:  u_stream_unit.configure(manual, delay, status, abort_delay, keep_status,
+                                           open_region, flags);
+      default:     u_histo_unit.configure(manual, delay, status, abort_delay, keep_status,
+                                          open_region, flags);
     endcase
   endtask
 
   task automatic stub_defaults();
     for (int e = 0; e < CMD_ENGINES; e++) stub_config(e, 0);
-    for (int i = 0; i < RESULT_WORDS; i++) begin
-      u_primary_unit.result[i] = 32'(32'hA000_0000 + i);
-      u_capture_unit.result[i] = 32'(32'hC000_0000 + i);
-      u_stream_unit.result[i]  = 32'(32'h5000_0000 + i);
-      u_histo_unit.result[i]   = 32'(32'hB000_0000 + i);
-    end
+    u_primary_unit.restart(32'hA000_0000);
+    u_capture_unit.restart(32'hC000_0000);
+    u_stream_unit.restart(32'h5000_0000);
+    u_histo_unit.restart(32'hB000_0000);
     for (int c = 0; c <= DMA_AVERAGE; c++) begin
       client_bytes[c] = '0;
       client_error[c] = 1'b0;
     end
-    u_primary_unit.arms   = 0;
-    u_capture_unit.arms   = 0;
-    u_stream_unit.arms    = 0;
-    u_histo_unit.arms     = 0;
-    u_primary_unit.aborts = 0;
-    u_capture_unit.aborts = 0;
-    u_stream_unit.aborts  = 0;
-    u_histo_unit.aborts   = 0;
   endtask
 
   task automatic stub_finish(int engine);
@@ -336,6 +298,11 @@ module tb;
       ENG_STREAM:  return u_stream_unit.busy;
       default:     return u_histo_unit.busy;
     endcase
+  endfunction
+
+  function automatic int stub_protocol_errors();
+    return u_primary_unit.protocol_errors + u_capture_unit.protocol_errors +
+           u_stream_unit.protocol_errors + u_histo_unit.protocol_errors;
   endfunction
 
   function automatic logic stub_tag(int engine);
@@ -1386,9 +1353,7 @@ module tb;
     expect_record(OP_ABORT, ST_DONE, 16'hD0B3);
     wr(12'h03C, 32'h0);
     wait_records();
-    check(u_primary_unit.protocol_errors + u_capture_unit.protocol_errors +
-          u_stream_unit.protocol_errors + u_histo_unit.protocol_errors == 0,
-          "engine protocol");
+    check(stub_protocol_errors() == 0, "engine protocol");
     do_reset();
   endtask
 
@@ -2496,8 +2461,7 @@ module tb;
     test_record_fields();
     test_reset_all_active();
     idle(20);
-    errors += u_primary_unit.protocol_errors + u_capture_unit.protocol_errors +
-              u_stream_unit.protocol_errors + u_histo_unit.protocol_errors;
+    errors += stub_protocol_errors();
     if (errors == 0 && expected.size() == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

@@ -59,6 +59,23 @@ module tb_engine_stub
     finish_req = 1'b1;
   endtask
 
+  task automatic configure(bit set_manual, int set_delay, status_e set_status, int set_abort_delay,
+                           bit set_keep_status, bit set_open_region, logic [3:0] set_flags);
+    manual      = set_manual;
+    delay       = set_delay;
+    status      = set_status;
+    abort_delay = set_abort_delay;
+    keep_status = set_keep_status;
+    open_region = set_open_region;
+    flags       = set_flags;
+  endtask
+
+  task automatic restart(logic [31:0] result_base);
+    for (int i = 0; i < RESULT_WORDS; i++) result[i] = 32'(result_base + i);
+    arms   = 0;
+    aborts = 0;
+  endtask
+
   always @(posedge clk) begin
     cycle  <= cycle + 1;
     done_r <= 1'b0;
