@@ -403,10 +403,7 @@ module tb;
     timing       = '0;
     cmd          = '0;
     dma_stall    = 1'b0;
-    if (!$value$plusargs("build=%s", build)) begin
-      $display("TEST FAILED: no +build=DIR given");
-      $fatal(1, "no build folder");
-    end
+    build = tb_unit_pkg::build_folder();
     $readmemh({build, "/meta.hex"}, meta);
     cycles = int'(meta[0]);
     scopes = int'(meta[1]);

@@ -3,6 +3,7 @@
 // ---------------------------------------------------------------------------
 
 module tb;
+  import tb_unit_pkg::*;
 
   localparam int CONFIGS = 4;
   localparam int WIDTHS[CONFIGS] = '{8, 13, 32, 5};
@@ -10,18 +11,17 @@ module tb;
   localparam int CYCLES = 20000;
   localparam int PHASE_CYCLES = 400;
   localparam int WATCHDOG = CYCLES + 100;
-  localparam int MAX_ERRORS = 10;
 
   logic clk;
   logic rst_n;
-  int   cycle = 0;
-  int   errors = 0;
   int   valid_percent = 50;
   int   ready_percent = 50;
 
   // -------------------------------------------------------------------------
   // Clock, reset and watchdog
   // -------------------------------------------------------------------------
+  // These processes stay here rather than in tb_unit_clock, because taking a
+  // process out of this module changes the $urandom seeds of the traffic.
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -64,19 +64,6 @@ module tb;
       endcase
     end
   end
-
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
-  endfunction
-
-  task automatic fail(string what);
-    errors++;
-    $display("MISMATCH at cycle %0d: %s", cycle, what);
-    if (errors >= MAX_ERRORS) begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1, "too many mismatches");
-    end
-  endtask
 
   // -------------------------------------------------------------------------
   // Instances and reference queues
@@ -171,12 +158,7 @@ module tb;
         fail($sformatf("fifo %0d traffic too thin", k));
       end
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -3,6 +3,7 @@
 // ---------------------------------------------------------------------------
 
 module tb;
+  import tb_unit_pkg::*;
 
   localparam int SP_CONFIGS = 4;
   localparam int SP_WIDTHS[SP_CONFIGS] = '{16, 32, 300, 9};
@@ -13,17 +14,16 @@ module tb;
   localparam int MAX_WIDTH = 512;
   localparam int CYCLES = 30000;
   localparam int WATCHDOG = CYCLES + 100;
-  localparam int MAX_ERRORS = 10;
   localparam int MIN_CHECKS = 2000;
 
   logic clk;
   logic rst_n;
-  int   cycle = 0;
-  int   errors = 0;
 
   // -------------------------------------------------------------------------
   // Clock, reset and watchdog
   // -------------------------------------------------------------------------
+  // These processes stay here rather than in tb_unit_clock, because taking a
+  // process out of this module changes the $urandom seeds of the traffic.
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -50,19 +50,6 @@ module tb;
     end
     return word;
   endfunction
-
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
-  endfunction
-
-  task automatic fail(string what);
-    errors++;
-    $display("MISMATCH at cycle %0d: %s", cycle, what);
-    if (errors >= MAX_ERRORS) begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1, "too many mismatches");
-    end
-  endtask
 
   // -------------------------------------------------------------------------
   // Single-port instances
@@ -231,12 +218,7 @@ module tb;
         fail($sformatf("1r1w %0d traffic too thin", k));
       end
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d mismatches", errors);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -5,11 +5,11 @@
 module tb;
 
   import wgx_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int MAX_CYCLES = 65536;
   localparam int MAX_CMDS = 64;
   localparam int MAX_BEATS = 4096;
-  localparam int MAX_ERRORS = 10;
   localparam int NARROW = 4;
   localparam int STIM_W = 444;
   localparam int REC_W = 8 + 48 + 32 + 32 + 4;
@@ -48,27 +48,13 @@ module tb;
   logic      [AXI_DATA_W-1:0] mem                         [         2]           [MAX_BEATS];
   logic      [          31:0] meta                        [         4];
 
-  int                         errors = 0;
-  int                         cycle = 0;
-  int                         watchdog_limit = MAX_CYCLES;
   int                         records_seen                [         2] = '{0, 0};
   string                      build;
 
   // -------------------------------------------------------------------------
   // Clock and watchdog
   // -------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > watchdog_limit) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1, "watchdog");
-    end
-  end
+  tb_unit_clock u_clock (.clk(clk));
 
   // -------------------------------------------------------------------------
   // Designs and DMA models
@@ -110,17 +96,8 @@ module tb;
   end
 
   // -------------------------------------------------------------------------
-  // Helpers
+  // Checks
   // -------------------------------------------------------------------------
-  task automatic fail(string what);
-    errors++;
-    $display("MISMATCH at cycle %0d: %s", cycle, what);
-    if (errors >= MAX_ERRORS) begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1, "too many mismatches");
-    end
-  endtask
-
   // Memory
   always @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
@@ -227,10 +204,7 @@ module tb;
     stall        = 1'b0;
     inject       = 1'b0;
     done_delay   = 8'd1;
-    if (!$value$plusargs("build=%s", build)) begin
-      $display("TEST FAILED: no +build=DIR given");
-      $fatal(1, "no build folder");
-    end
+    build = build_folder();
     $readmemh({build, "/meta.hex"}, meta);
     $readmemh({build, "/stim.hex"}, stim, 0, meta[0] - 1);
     $readmemh({build, "/cmds.hex"}, cmds, 0, meta[1] - 1);

@@ -5,11 +5,11 @@
 module tb;
 
   import wgx_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int MAX_CYCLES = 65536;
   localparam int MAX_EXP = 65536;
   localparam int MAX_GATES = 256;
-  localparam int MAX_ERRORS = 10;
   localparam int NARROW = 12;
   localparam int EXP_W = 32 + 8 + 8 + 32 + NUM_COUNTERS * CNT_W;
   localparam int CBLK_W = $bits(cblk_t);
@@ -35,26 +35,12 @@ module tb;
   logic          [       EXP_W-1:0] exp_narrow                  [   MAX_EXP];
   logic          [            31:0] meta                        [         4];
 
-  int                               errors = 0;
-  int                               cycle = 0;
-  int                               watchdog_limit = MAX_CYCLES;
   string                            build;
 
   // -------------------------------------------------------------------------
   // Clock and watchdog
   // -------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > watchdog_limit) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1, "watchdog");
-    end
-  end
+  tb_unit_clock u_clock (.clk(clk));
 
   // -------------------------------------------------------------------------
   // Design, full width and narrow counters
@@ -92,15 +78,6 @@ module tb;
   // -------------------------------------------------------------------------
   // Helpers
   // -------------------------------------------------------------------------
-  task automatic fail(string what);
-    errors++;
-    $display("MISMATCH at cycle %0d: %s", cycle, what);
-    if (errors >= MAX_ERRORS) begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1, "too many mismatches");
-    end
-  endtask
-
   function automatic gate_ctx_t unpack_ctx(logic [255:0] w);
     gate_ctx_t c;
     c                 = '0;
@@ -171,10 +148,7 @@ module tb;
     stop       = 1'b0;
     current[0] = '0;
     current[1] = '0;
-    if (!$value$plusargs("build=%s", build)) begin
-      $display("TEST FAILED: no +build=DIR given");
-      $fatal(1, "no build folder");
-    end
+    build = build_folder();
     $readmemh({build, "/meta.hex"}, meta);
     $readmemh({build, "/stim.hex"}, stim, 0, meta[0] - 1);
     $readmemh({build, "/eblk.hex"}, eblk_mem, 0, meta[0] - 1);

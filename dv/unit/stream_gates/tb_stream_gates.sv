@@ -5,11 +5,11 @@
 module tb;
 
   import wgx_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int MAX_CYCLES = 262144;
   localparam int MAX_CMDS = 64;
   localparam int MAX_BEATS = 131072;
-  localparam int MAX_ERRORS = 10;
   localparam int REC_W = 8 + 48 + 32 + 32 + 32 + 4;
   localparam int CMD_W = 4 * 32 + 4 + 4 + 8;
   localparam logic [AXI_DATA_W-1:0] SENTINEL = ~128'h5A5A;
@@ -38,9 +38,6 @@ module tb;
   logic        [AXI_DATA_W-1:0] mem                         [ MAX_BEATS];
   logic        [          31:0] meta                        [         4];
 
-  int                           errors = 0;
-  int                           cycle = 0;
-  int                           watchdog_limit = MAX_CYCLES;
   int                           records_seen = 0;
   int                           armed_cycle = -1;
   string                        build;
@@ -48,18 +45,7 @@ module tb;
   // -------------------------------------------------------------------------
   // Clock and watchdog
   // -------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > watchdog_limit) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $fatal(1, "watchdog");
-    end
-  end
+  tb_unit_clock u_clock (.clk(clk));
 
   // -------------------------------------------------------------------------
   // Design and DMA model
@@ -92,17 +78,8 @@ module tb;
   );
 
   // -------------------------------------------------------------------------
-  // Helpers
+  // Checks
   // -------------------------------------------------------------------------
-  task automatic fail(string what);
-    errors++;
-    $display("MISMATCH at cycle %0d: %s", cycle, what);
-    if (errors >= MAX_ERRORS) begin
-      $display("TEST FAILED: %0d mismatches", errors);
-      $fatal(1, "too many mismatches");
-    end
-  endtask
-
   // Memory
   always @(posedge clk) begin
     if (write) begin
@@ -189,10 +166,7 @@ module tb;
     inject = 1'b0;
     done_delay = 8'd1;
     window = '0;
-    if (!$value$plusargs("build=%s", build)) begin
-      $display("TEST FAILED: no +build=DIR given");
-      $fatal(1, "no build folder");
-    end
+    build = build_folder();
     $readmemh({build, "/meta.hex"}, meta);
     $readmemh({build, "/stim.hex"}, stim, 0, meta[0] - 1);
     $readmemh({build, "/cmds.hex"}, cmds, 0, meta[1] - 1);
