@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# cases.py  Top-level tests, one function each
+# cases.py  Top-level tests, a function or table row each
 # ---------------------------------------------------------------------------
 
 from dataclasses import replace

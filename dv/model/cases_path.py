@@ -1,5 +1,5 @@
 # ---------------------------------------------------------------------------
-# cases_path.py  Top-level tests of the sample path, one function each
+# cases_path.py  Top-level tests of the sample path
 # ---------------------------------------------------------------------------
 
 from dataclasses import replace
