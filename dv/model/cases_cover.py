@@ -37,6 +37,18 @@ def average_window(bench):
     data.window_writes(bench.script, AVERAGE_CLIENT, AVERAGE_BASE, AVERAGE_WINDOW)
 
 
+def committed_gates(bench, count):
+    """The commit gate and count PRBS15 gates after it, played up to the commit record."""
+    s = bench.script
+    first, commit_model = commit_gate(bench)
+    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(count)]
+    s.timeout(infos[-1].fall_cycle + 200000)
+    s.play()
+    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
+    expect_commit(bench, commit_model)
+    return first, infos
+
+
 # ---------------------------------------------------------------------------
 # Scope
 # ---------------------------------------------------------------------------
@@ -121,12 +133,7 @@ def cover_histo_aborts(build_dir):
     """A histo aborted between its gates and one aborted in its readout on a slow port."""
     bench = data_bench(3.0)
     s = bench.script
-    first, commit_model = commit_gate(bench)
-    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(4)]
-    s.timeout(infos[-1].fall_cycle + 200000)
-    s.play()
-    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
-    expect_commit(bench, commit_model)
+    first, infos = committed_gates(bench, 4)
 
     s.comment("abort between the gates of a histo")
     s.wait_line(first.fall_cycle + 100)
@@ -161,41 +168,26 @@ def cover_bus_errors(build_dir):
     """An error response on the first data burst of a scope, a histo and a stream."""
     bench = data_bench(3.0)
     s = bench.script
-    first, commit_model = commit_gate(bench)
-    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(4)]
+    first, infos = committed_gates(bench, 4)
     stimulus, _ = channel.build_stimulus(bench.track)
     bench.stimulus_override = stimulus
-    s.timeout(infos[-1].fall_cycle + 200000)
-    s.play()
-    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
-    expect_commit(bench, commit_model)
-    s.wr("IRQ_STATUS", 0x3F)
-
-    s.comment("scope on the ADC probe, gate rise trigger")
-    s.wait_line(first.fall_cycle + 100)
-    s.push(data.scope_descriptor("adc", "rise", 64, 64, cookie=0xA20))
-    s.axi_error(0)
-    s.ring(2, infos[0].fall_cycle + RECORD_TIMEOUT)
-    expect_ended(bench, "scope", "BUS_ERROR", 0xA20, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
-    s.rd("IRQ_STATUS", 0x8, 0x8)
-    s.wr("IRQ_STATUS", 0x3F)
-
-    s.comment("histo of the ADC over one gate")
-    s.wait_line(infos[0].fall_cycle + 100)
-    s.push(data.histo_descriptor("adc", 1, cookie=0xA21))
-    s.axi_error(0)
-    s.ring(3, infos[1].fall_cycle + RECORD_TIMEOUT)
-    expect_ended(bench, "histo", "BUS_ERROR", 0xA21, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
-    s.rd("IRQ_STATUS", 0x8, 0x8)
-    s.wr("IRQ_STATUS", 0x3F)
-
-    s.comment("stream of one gate")
-    s.wait_line(infos[1].fall_cycle + 100)
-    s.push(data.stream_descriptor(1, cookie=0xA22))
-    s.axi_error(0)
-    s.ring(4, infos[2].fall_cycle + RECORD_TIMEOUT)
-    expect_ended(bench, "stream", "BUS_ERROR", 0xA22, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
-    s.rd("IRQ_STATUS", 0x8, 0x8)
+    plan = [("scope on the ADC probe, gate rise trigger", "scope",
+             data.scope_descriptor("adc", "rise", 64, 64, cookie=0xA20)),
+            ("histo of the ADC over one gate", "histo",
+             data.histo_descriptor("adc", 1, cookie=0xA21)),
+            ("stream of one gate", "stream",
+             data.stream_descriptor(1, cookie=0xA22))]
+    previous = first
+    for k, (comment, opcode, words) in enumerate(plan):
+        s.wr("IRQ_STATUS", 0x3F)
+        s.comment(comment)
+        s.wait_line(previous.fall_cycle + 100)
+        s.push(words)
+        s.axi_error(0)
+        s.ring(k + 2, infos[k].fall_cycle + RECORD_TIMEOUT)
+        expect_ended(bench, opcode, "BUS_ERROR", 0xA20 + k, BUS_ERROR_FLAG, BUS_ERROR_FLAG)
+        s.rd("IRQ_STATUS", 0x8, 0x8)
+        previous = infos[k]
     s.wait_play()
     return finish(bench, build_dir)
 
@@ -297,12 +289,7 @@ def cover_stream_abort_between(build_dir):
     """A stream of three gates aborted after its first gate, while no gate is open."""
     bench = data_bench(3.0)
     s = bench.script
-    first, commit_model = commit_gate(bench)
-    infos = [bench.gate("prbs15", samples=4300, gap_cycles=1500) for _ in range(3)]
-    s.timeout(infos[-1].fall_cycle + 200000)
-    s.play()
-    s.ring(1, first.fall_cycle + RECORD_TIMEOUT)
-    expect_commit(bench, commit_model)
+    first, infos = committed_gates(bench, 3)
     s.wait_line(first.fall_cycle + 100)
     s.push(data.stream_descriptor(3, cookie=0xA30))
     s.wait_line(infos[0].fall_cycle + 600)

@@ -11,7 +11,7 @@ import checker
 import data
 import script as scr
 from bench import Bench, RECORD_TIMEOUT
-from cases import check, expect_abort, finish, test
+from cases import check, expect_abort, finish, test, test_table
 
 STREAM_BASE = 0x30_0000_0000
 CAPTURE_BASE = 0x31_0000_0000
@@ -115,6 +115,12 @@ def stream_gates(bench, count, samples=GATE_BITS, gap_cycles=64, flips=FLIPS,
         infos.append(bench.gate(pattern, samples=samples, edits=edits, preamble=STREAM_PREAMBLE,
                                 gap_cycles=last_gap if k == count - 1 else gap_cycles))
     return infos
+
+
+def stream_gate_bits(bench, count, **options):
+    """Stream gates and the PRBS15 bits detected in each."""
+    infos = stream_gates(bench, count, **options)
+    return infos, [data.gate_bits(bench, info, "prbs15") for info in infos]
 
 
 # ---------------------------------------------------------------------------
@@ -248,8 +254,7 @@ def stream_case(build_dir, rate, freq_offset, gate_count, samples, ready=60):
     bench = data_bench(rate, freq_offset)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, gate_count, samples=samples)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, gate_count, samples=samples)
     model = data.StreamModel(errors=True, gates=gate_count)
     for gate in gates:
         model.gate(gate)
@@ -269,52 +274,20 @@ def stream_case(build_dir, rate, freq_offset, gate_count, samples, ready=60):
     return finish(bench, build_dir)
 
 
-@test
-def stream_gates_low_slow(build_dir):
-    """Eight 4,096-bit gates 64 cycles apart at 1.92 Gb/s -0.2%, bits and flags."""
-    return stream_case(build_dir, 1.92, -0.002, 8, GATE_BITS)
-
-
-@test
-def stream_gates_low_fast(build_dir):
-    """Eight 4,096-bit gates 64 cycles apart at 1.92 Gb/s +0.2%, bits and flags."""
-    return stream_case(build_dir, 1.92, 0.002, 8, GATE_BITS)
-
-
-@test
-def stream_gates_high_slow(build_dir):
-    """Eight 4,096-bit gates 64 cycles apart at 3.6 Gb/s -0.2%, bits and flags."""
-    return stream_case(build_dir, 3.6, -0.002, 8, GATE_BITS)
-
-
-@test
-def stream_gates_high_fast(build_dir):
-    """Eight 4,096-bit gates 64 cycles apart at 3.6 Gb/s +0.2%, bits and flags."""
-    return stream_case(build_dir, 3.6, 0.002, 8, GATE_BITS)
-
-
-@test
-def stream_long_low_slow(build_dir):
-    """One gate of more than 10^6 bits at 1.92 Gb/s -0.2%, port ready 60%."""
-    return stream_case(build_dir, 1.92, -0.002, 1, LONG_GATE_BITS)
-
-
-@test
-def stream_long_low_fast(build_dir):
-    """One gate of more than 10^6 bits at 1.92 Gb/s +0.2%, port ready 60%."""
-    return stream_case(build_dir, 1.92, 0.002, 1, LONG_GATE_BITS)
-
-
-@test
-def stream_long_high_slow(build_dir):
-    """One gate of more than 10^6 bits at 3.6 Gb/s -0.2%, port ready 60%."""
-    return stream_case(build_dir, 3.6, -0.002, 1, LONG_GATE_BITS)
-
-
-@test
-def stream_long_high_fast(build_dir):
-    """One gate of more than 10^6 bits at 3.6 Gb/s +0.2%, port ready 60% (R12)."""
-    return stream_case(build_dir, 3.6, 0.002, 1, LONG_GATE_BITS)
+# Streams at rate and media speed
+#
+# The gates flavour has eight 4,096-bit gates 64 cycles apart, the long one a
+# single gate of more than 10^6 bits. The port is ready 60% of cycles.
+test_table(stream_case, {
+    "stream_gates_low_slow":  (1.92, -0.002, 8, GATE_BITS),
+    "stream_gates_low_fast":  (1.92,  0.002, 8, GATE_BITS),
+    "stream_gates_high_slow": (3.6,  -0.002, 8, GATE_BITS),
+    "stream_gates_high_fast": (3.6,   0.002, 8, GATE_BITS),
+    "stream_long_low_slow":   (1.92, -0.002, 1, LONG_GATE_BITS),
+    "stream_long_low_fast":   (1.92,  0.002, 1, LONG_GATE_BITS),
+    "stream_long_high_slow":  (3.6,  -0.002, 1, LONG_GATE_BITS),
+    "stream_long_high_fast":  (3.6,   0.002, 1, LONG_GATE_BITS),  # R12
+})
 
 
 @test
@@ -327,8 +300,7 @@ def stream_defaults(build_dir):
     bench = data_bench(3.0)
     s = bench.script
     first, commit_model = commit_gate(bench, pattern="prbs7")
-    infos = stream_gates(bench, 3, samples=4300, gap_cycles=400)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 3, samples=4300, gap_cycles=400)
     s.timeout(infos[-1].fall_cycle + 200000)
     s.rd(scr.REG["DEFAULTS"], DEFAULTS_RESET)
     s.play()
@@ -348,8 +320,7 @@ def stream_bits_only(build_dir):
     bench = data_bench(3.0)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, 3, samples=4500, gap_cycles=64)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 3, samples=4500, gap_cycles=64)
     offset = 0x4000
     s.timeout(infos[-1].fall_cycle + 200000)
     s.play()
@@ -379,8 +350,7 @@ def stream_queued(build_dir):
     bench = data_bench(3.6)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, 14, samples=GATE_BITS)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 14, samples=GATE_BITS)
     region = 0x10000
     s.timeout(infos[-1].fall_cycle + 200000)
     s.axi_ready(60)
@@ -501,8 +471,7 @@ def stream_regions(build_dir):
     bench = data_bench(3.0)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, 4, samples=4300, gap_cycles=1500)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 4, samples=4300, gap_cycles=1500)
     region = 0x8000
     s.timeout(infos[-1].fall_cycle + 200000)
     s.axi_ready(80)
@@ -526,8 +495,7 @@ def stream_truncated(build_dir):
     bench = data_bench(3.0)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, 2, samples=4300, gap_cycles=400)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 2, samples=4300, gap_cycles=400)
     region = 256
     model = data.StreamModel(errors=True, gates=2, region_bytes=region)
     for gate in gates:
@@ -562,8 +530,7 @@ def stream_overrun(build_dir):
     bench = data_bench(3.6)
     s = bench.script
     first, commit_model = commit_gate(bench)
-    infos = stream_gates(bench, 2, samples=30000, gap_cycles=64)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 2, samples=30000, gap_cycles=64)
     s.timeout(infos[-1].fall_cycle + 200000)
     s.wr("IRQ_ENABLE", IRQ_OVERRUN)
     s.play()
@@ -1202,28 +1169,13 @@ def mm_gain(bench, stimulus, info, step=0.02):
     return (means[1] - means[0]) / (2 * step)
 
 
-@test
-def timing_low_slow(build_dir):
-    """Residual phase below 3% of T from 300 T after preamble start, 1.92 Gb/s -0.2%."""
-    return timing_case(build_dir, 1.92, -0.002)
-
-
-@test
-def timing_low_fast(build_dir):
-    """Residual phase below 3% of T from 300 T after preamble start, 1.92 Gb/s +0.2%."""
-    return timing_case(build_dir, 1.92, 0.002)
-
-
-@test
-def timing_high_slow(build_dir):
-    """Residual phase below 3% of T from 300 T after preamble start, 3.6 Gb/s -0.2%."""
-    return timing_case(build_dir, 3.6, -0.002)
-
-
-@test
-def timing_high_fast(build_dir):
-    """Residual phase below 3% of T from 300 T after preamble start, 3.6 Gb/s +0.2%."""
-    return timing_case(build_dir, 3.6, 0.002)
+# Residual phase at rate and media speed
+test_table(timing_case, {
+    "timing_low_slow":  (1.92, -0.002),
+    "timing_low_fast":  (1.92,  0.002),
+    "timing_high_slow": (3.6,  -0.002),
+    "timing_high_fast": (3.6,   0.002),
+})
 
 
 def signed(value, bits):
@@ -1588,26 +1540,31 @@ def engines_together(build_dir):
     return finish(bench, build_dir)
 
 
+def start_all_engines(bench, last, cookie):
+    """An unbounded measure, scope, stream and histo, cookies from cookie up."""
+    s = bench.script
+    s.timeout(last.fall_cycle + 200000)
+    bench.start()
+    windows(bench)
+    s.axi_ready(70)
+    bench.push_measure("prbs15", "epr4", 0, cookie=cookie, adapt=False)
+    s.push(data.scope_descriptor("adc", "level", 512, 512, level=0x7FFF, cookie=cookie + 1))
+    s.push(data.stream_descriptor(0, errors=True, cookie=cookie + 2))
+    s.push(data.histo_descriptor("adc", 10, 0, 128, cookie=cookie + 3))
+    s.play()
+
+
 @test
 def engines_abort(build_dir):
     """An abort with all four engines active, mid-gate: ABORTED in engine order."""
     bench = data_bench(3.0)
     s = bench.script
-    infos = stream_gates(bench, 3, samples=4300, gap_cycles=64)
-    gates = [data.gate_bits(bench, info, "prbs15") for info in infos]
+    infos, gates = stream_gate_bits(bench, 3, samples=4300, gap_cycles=64)
     full = bench.measure_model("prbs15", "epr4", 0, infos[:2])
     ranges = {name: (0, full.counter(name)) for name in checker.COUNTER_NAMES}
     ranges["GATES"] = (2, 2)
     ranges["MSE"] = (0, max(full.counter("CHECKED"), 1) * 4096)
-    s.timeout(infos[-1].fall_cycle + 200000)
-    bench.start()
-    windows(bench)
-    s.axi_ready(70)
-    bench.push_measure("prbs15", "epr4", 0, cookie=0x7B0, adapt=False)
-    s.push(data.scope_descriptor("adc", "level", 512, 512, level=0x7FFF, cookie=0x7B1))
-    s.push(data.stream_descriptor(0, errors=True, cookie=0x7B2))
-    s.push(data.histo_descriptor("adc", 10, 0, 128, cookie=0x7B3))
-    s.play()
+    start_all_engines(bench, infos[-1], 0x7B0)
     s.wait_line(infos[1].rise_cycle + 550)
     s.rd("STATUS", 0xF, 0xF)
     bench.push_abort(0x7B4)
@@ -1639,15 +1596,7 @@ def engines_reset(build_dir):
     bench.stimulus_override = stimulus
     adc = data.gate_adc(stimulus, infos[3])
     bins = data.histogram(adc, 1, 100)
-    s.timeout(infos[-1].fall_cycle + 200000)
-    bench.start()
-    windows(bench)
-    s.axi_ready(70)
-    bench.push_measure("prbs15", "epr4", 0, cookie=0x7C0, adapt=False)
-    s.push(data.scope_descriptor("adc", "level", 512, 512, level=0x7FFF, cookie=0x7C1))
-    s.push(data.stream_descriptor(0, errors=True, cookie=0x7C2))
-    s.push(data.histo_descriptor("adc", 10, 0, 128, cookie=0x7C3))
-    s.play()
+    start_all_engines(bench, infos[-1], 0x7C0)
     s.wait_line(infos[1].rise_cycle + 300)
     s.rd("STATUS", 0xF, 0xF)
     s.reset(16)
