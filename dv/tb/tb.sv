@@ -800,6 +800,124 @@ module tb;
     else pass_check();
   endtask
 
+  // A timed write offered for cycle w = w' + gap only, w' being the cycle of
+  // the previous timed write, and a read offered for cycle w + offset only.
+  // Their outcome is left to the check after the run, so the gap, the write
+  // response and the read go to a line of the run folder's FILE.
+  task automatic write_read_at(input int gap, input logic [AXIL_ADDR_W-1:0] address,
+                               input logic [31:0] data, input logic [AXIL_ADDR_W-1:0] read_address,
+                               input int offset, input string file);
+    longint      target = timed_write_cycle + gap;
+    longint      read_target = target + offset;
+    longint      give_up;
+    longint      now;
+    bit          write_answered = 1'b0;
+    bit          read_answered = 1'b0;
+    logic [ 1:0] response;
+    logic [ 1:0] read_response;
+    logic [31:0] read_data;
+    int          fd;
+    if (timed_write_cycle < 0 || offset < 0 || longint'(host.cycle) + 1 > target) begin
+      fail($sformatf("write %03h cannot be offered for cycle w' + %0d", address, gap));
+      return;
+    end
+    while (longint'(host.cycle) + 1 < target) @(posedge clk);
+    give_up      = target + 1000;
+    host.awaddr  <= address;
+    host.wdata   <= data;
+    host.awvalid <= 1'b1;
+    host.wvalid  <= 1'b1;
+    host.bready  <= 1'b1;
+    host.araddr  <= read_address;
+    host.rready  <= 1'b1;
+    if (offset == 0) host.arvalid <= 1'b1;
+    while (!(write_answered && read_answered)) begin
+      @(posedge clk);
+      now = longint'(host.cycle);
+
+      // Handshakes of this edge
+      if (now == target) begin
+        if (!(host.awready && host.wready)) begin
+          fail($sformatf("write %03h offered for cycle %0d only was not taken", address, now));
+          host.idle();
+          return;
+        end
+        host.awvalid <= 1'b0;
+        host.wvalid  <= 1'b0;
+      end
+      if (now == read_target) begin
+        if (!host.arready) begin
+          fail($sformatf("read %03h offered for cycle %0d only was not taken", read_address, now));
+          host.idle();
+          return;
+        end
+        host.arvalid <= 1'b0;
+      end
+      if (now > target && host.bvalid && host.bready) begin
+        write_answered = 1'b1;
+        response       = host.bresp;
+        host.bready <= 1'b0;
+      end
+      if (now > read_target && host.rvalid && host.rready) begin
+        read_answered = 1'b1;
+        read_response = host.rresp;
+        read_data     = host.rdata;
+        host.rready <= 1'b0;
+      end
+
+      // Offers for the next edge
+      if (offset > 0 && now + 1 == read_target) host.arvalid <= 1'b1;
+      if (now > give_up) begin
+        fail($sformatf("write %03h or read %03h unanswered", address, read_address));
+        host.idle();
+        return;
+      end
+    end
+    host.last_write_cycle = longint'(target);
+    last_write_cycle      = target;
+    timed_write_cycle     = target;
+    if (response == AXI_RESP_OKAY) windows_snoop(address, data);
+    fd = $fopen({run_dir, "/", file}, "a");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s/%s", run_dir, file));
+      return;
+    end
+    $fdisplay(fd, "%0d %0d %0d %08h %0d", gap, target, response, read_data, read_response);
+    $fclose(fd);
+    $display("tb: write %03h at cycle %0d (w' + %0d) answered %0d, read %03h at w + %0d = %08h",
+             address, target, gap, response, read_address, offset, read_data);
+    pass_check();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // AXI4 handshake log
+  // -------------------------------------------------------------------------
+  // B responses carry no address. They come in AW order, as the port uses
+  // one ID, so the check pairs them with the AW lines in order.
+  int bus_log_fd;
+  initial bus_log_fd = 0;
+
+  always @(posedge clk) begin
+    if (bus_log_fd != 0 && rst_n) begin
+      if (axi_awvalid && axi_awready) begin
+        $fdisplay(bus_log_fd, "aw %0d %0d %010h %0d", cycle, play_line, axi_awaddr,
+                  int'(axi_awlen) + 1);
+      end
+      if (axi_bvalid && axi_bready) $fdisplay(bus_log_fd, "b %0d %0d", cycle, play_line);
+    end
+  end
+
+  task automatic bus_log_open(input string file);
+    if (bus_log_fd != 0) $fclose(bus_log_fd);
+    bus_log_fd = $fopen({run_dir, "/", file}, "a");
+    if (bus_log_fd == 0) fail($sformatf("cannot write %s/%s", run_dir, file));
+  endtask
+
+  task automatic bus_log_close();
+    if (bus_log_fd != 0) $fclose(bus_log_fd);
+    bus_log_fd = 0;
+  endtask
+
   // -------------------------------------------------------------------------
   // Script
   // -------------------------------------------------------------------------
@@ -847,6 +965,7 @@ module tb;
   endfunction
 
   task automatic finish_test();
+    bus_log_close();
     $display("tb: %0d checks, %0d errors, %0d cycles, %0d bursts, %0d beats", checks, errors,
              cycle, memory_model.bursts_seen, memory_model.beats_seen);
     if (errors == 0 && checks > 0) begin
@@ -1065,6 +1184,29 @@ module tb;
         "wr_hold": write_hold(AXIL_ADDR_W'(arg[0]), arg[1][31:0]);
         "rd_hold": read_hold(AXIL_ADDR_W'(arg[0]));
         "quiet": check_quiet(int'(arg[0]));
+        "wr_rd_at": begin
+          string        command_text;
+          string        file = "";
+          logic  [63:0] fields[5];
+          foreach (fields[i]) fields[i] = '0;
+          void'($sscanf(line, "%s %h %h %h %h %h %s", command_text, fields[0], fields[1], fields[2],
+                        fields[3], fields[4], file));
+          if (file.len() == 0) begin
+            fail($sformatf("%s line %0d: wr_rd_at needs GAP A D RA K FILE", path, line_number));
+          end else begin
+            write_read_at(int'(fields[0]), AXIL_ADDR_W'(fields[1]), fields[2][31:0],
+                          AXIL_ADDR_W'(fields[3]), int'(fields[4]), file);
+          end
+        end
+        "bus_log": begin
+          string command_text;
+          string file = "";
+          void'($sscanf(line, "%s %s", command_text, file));
+          if (file.len() == 0) fail($sformatf("%s line %0d: bus_log needs FILE", path, line_number));
+          else bus_log_open(file);
+        end
+        "bus_log_stop": bus_log_close();
+        "axi_b_delay": memory_model.b_delay_max = int'(arg[0]);
         "strict_reset": reset_strict = arg[0][0];
         "print": $display("tb: %s", line.substr(6, line.len() - 2));
         "dump": begin
