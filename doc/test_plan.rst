@@ -211,6 +211,14 @@ push_abort_timing            QUEUE_STATUS, STATUS and QUEUE_OVERFLOW read at w t
                              after an abort, and aborts swept cycle by cycle across the end of
                              a measure (ABORTED up to some cycle, DONE with exact counters from
                              the next, never mixed)
+push_pop_timing              Aborts and pushes swept over cycles w' + 2 to w' + 48 of a RING_RD
+                             write that lets a waiting record go, so that the head of the queue
+                             is popped from before cycle w - 1 to after w + 2. A read of
+                             QUEUE_STATUS in cycle w + 1 of each point places the pop. The
+                             popped head keeps its validation result (DESC_ERROR) or ABORTED
+                             for a pop up to w + 1 and is FLUSHED after it, a push to a full
+                             queue is accepted only after a pop before w, and QUEUE_STATUS in
+                             cycle w and STATUS in cycle w + 1 show the state before the request
 gear_end                     TR_GEAR reset value and mask, measures with gear_end 64, 4,000
                              and 0 exact against the model
 ============================ ===================================================================

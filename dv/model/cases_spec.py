@@ -475,6 +475,268 @@ def check_abort_sweep(gen_dir, run_dir):
 
 
 # ---------------------------------------------------------------------------
+# Pushes and aborts against a pop
+# ---------------------------------------------------------------------------
+# A 64-slot ring reads full with RING_WR at zero and RING_RD at RING_FULL.
+RING_FULL = 0xFFC0
+POP_GAPS = tuple(range(2, 49))
+POP_SWEEPS = (
+    ("abort_measure", "abort", "measure", "QUEUE_STATUS", 1),
+    ("abort_invalid", "abort", "invalid", "QUEUE_STATUS", 1),
+    ("abort_measure_at_w", "abort", "measure", "QUEUE_STATUS", 0),
+    ("abort_status", "abort", "measure", "STATUS", 1),
+    ("push_full", "push", "measure", "QUEUE_STATUS", 1),
+)
+POP_CAUSE = 3
+
+
+def wr_rd_at(s, gap, address, data, read_address, offset, file):
+    s.add("wr_rd_at", scr.hex_word(gap), scr.hex_word(address_of(address)),
+          scr.hex_word(data, 32), scr.hex_word(address_of(read_address)), scr.hex_word(offset),
+          file)
+
+
+def pop_head(head, cookie):
+    if head == "invalid":
+        return scr.descriptor("measure", [7], cookie=cookie)
+    return scr.descriptor("measure", scr.measure_words("prbs7", "epr4", 0), cookie=cookie)
+
+
+def pop_point(s, sweep, gap, cookie):
+    """A record waits for ring space, the head of the queue waits behind it.
+
+    The RING_RD write at cycle r lets the record go, and the head is popped
+    a fixed number of cycles later. The abort or push is written at r + gap.
+    """
+    name, request, head, register, offset = sweep
+    count = 16 if request == "push" else 1
+    records = count + 3 if request == "push" else 3
+    written = count + 2 if request == "push" else 3
+
+    s.reset(2)
+    s.idle(2)
+    s.forget(scr.RING_BASE, 64 * scr.RECORD_BYTES)
+    s.record_ring(64)
+    s.wr("RING_RD", RING_FULL)
+
+    s.push(scr.descriptor(0, cookie=cookie))
+    s.idle(64)
+    s.rd("STATUS", 0x40, 0x40)
+    for k in range(count):
+        s.push(pop_head(head, cookie + 1 + k))
+    s.rd("QUEUE_STATUS", queue_level(count), QUEUE_MASK)
+
+    if request == "abort":
+        s.wr("QUEUE_WORD0", scr.descriptor("abort", cookie=cookie + 0x80)[0])
+    else:
+        s.wr("QUEUE_WORD0", pop_head(head, cookie + 0x40)[0])
+    wr_timed(s, "RING_RD", RING_FULL + 1)
+    wr_rd_at(s, gap, "QUEUE_WORD7", 0, register, offset, f"pop_{name}.txt")
+    if request == "push":
+        s.wr("QUEUE_WORD0", scr.descriptor("abort", cookie=cookie + 0x80)[0])
+        wr_rd_at(s, 60, "QUEUE_WORD7", 0, "IRQ_STATUS", 0, f"pop_{name}_irq.txt")
+
+    s.wr("RING_RD", 1)
+    s.ring(written, RECORD_TIMEOUT)
+    s.idle(400)
+    s.expect_head(0, 0, "DESC_ERROR", cookie, flags=1 << 8)
+    if request == "abort":
+        s.expect_head(2, "abort", "DONE", cookie + 0x80)
+    else:
+        s.expect_head(1, "measure", "ABORTED", cookie + 1)
+        for k in range(1, count):
+            s.expect_head(1 + k, "measure", "FLUSHED", cookie + 1 + k)
+    s.dump_memory(scr.RING_BASE, 64 * records, f"pop_{name}_{gap}.dump")
+
+
+@test
+def push_pop_timing(build_dir):
+    """Aborts and pushes swept cycle by cycle across the pop of the queue's head.
+
+    The pop follows a RING_RD write that frees the slot a record waits for.
+    A read of QUEUE_STATUS in cycle w + 1 of each sweep point shows whether
+    the head was popped by cycle w, and so places the pop in every point.
+    """
+    bench = Bench()
+    s = bench.script
+    s.timeout(4000000)
+    s.add("axi_b_delay", 0)
+    plan = []
+    for number, sweep in enumerate(POP_SWEEPS):
+        s.comment(f"sweep {sweep[0]}")
+        for gap in POP_GAPS:
+            pop_point(s, sweep, gap, 0x1000 * (number + 1))
+        plan.append({"name": sweep[0], "request": sweep[1], "head": sweep[2],
+                     "register": sweep[3], "offset": sweep[4], "gaps": list(POP_GAPS),
+                     "cookie": 0x1000 * (number + 1)})
+    with open(os.path.join(build_dir, "pop_plan.json"), "w") as handle:
+        json.dump(plan, handle)
+    open(os.path.join(build_dir, "check"), "w").close()
+    bench.notes["pop_gaps"] = f"{POP_GAPS[0]} to {POP_GAPS[-1]}"
+    return finish(bench, build_dir)
+
+
+def read_lines(path):
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip()]
+
+
+def record_words(image, number):
+    return image[64 * number:64 * (number + 1)]
+
+
+def judge_record(errors, where, record, opcode, status, cookie, number, cause=0):
+    if record is None or any(word is None for word in record):
+        errors.append(f"{where}: record {number} not written whole")
+        return
+    seen_status = (record[0] >> 8) & 0xFF
+    head = scr.OPCODE[opcode] | (checker.STATUS[status] << 8) | (cookie << 16)
+    if record[0] != head:
+        errors.append(f"{where}: record {number} head {record[0]:08x} ({seen_status}), "
+                      f"expected {head:08x} ({status})")
+    if record[1] & 0xF07 != cause << 8:
+        errors.append(f"{where}: record {number} FLAGS {record[1]:08x}, cause {cause} expected")
+    if record[2] & 0xFFFF != number:
+        errors.append(f"{where}: record {number} SEQUENCE {record[2]}")
+    if any(record[4:56]):
+        errors.append(f"{where}: record {number} has nonzero counters")
+
+
+def pop_cycle(errors, entry, lines, before):
+    """Gap at which the read in cycle w + 1 first shows the pop, from each point's read."""
+    popped = []
+    for gap, line in zip(entry["gaps"], lines):
+        value = int(line[3], 16) & QUEUE_MASK
+        if value not in (queue_level(before), queue_level(before - 1)):
+            errors.append(f"{entry['name']} gap {gap}: QUEUE_STATUS {value:03x}, expected "
+                          f"{queue_level(before):03x} or {queue_level(before - 1):03x}")
+        popped.append(value == queue_level(before - 1))
+    if True not in popped or not any(not p for p in popped):
+        errors.append(f"{entry['name']}: the sweep did not cross the pop")
+        return None
+    first = popped.index(True)
+    if not all(popped[first:]):
+        errors.append(f"{entry['name']}: the pop moves between sweep points")
+        return None
+    return entry["gaps"][first]
+
+
+@check("push_pop_timing")
+def check_pop_sweeps(gen_dir, run_dir):
+    """Each outcome against the cycle of the pop, placed by the reads of its sweep.
+
+    A pop in cycle w or w + 1 of an abort leaves the head to its validation
+    result (DESC_ERROR) or ABORTED, a later pop finds it FLUSHED. A push is
+    judged against the fill level before a pop in cycle w or w + 1.
+    """
+    errors = []
+    with open(os.path.join(gen_dir, "pop_plan.json")) as handle:
+        plan = json.load(handle)
+    reference = None
+    summary = []
+    for entry in plan:
+        name = entry["name"]
+        path = os.path.join(run_dir, f"pop_{name}.txt")
+        if not os.path.exists(path):
+            errors.append(f"{name}: no reads in {path}")
+            continue
+        lines = read_lines(path)
+        if len(lines) != len(entry["gaps"]):
+            errors.append(f"{name}: {len(lines)} points ran of {len(entry['gaps'])}")
+            continue
+        before = 16 if entry["request"] == "push" else 1
+
+        # Pop cycle from the gap, w' being the RING_RD write
+        if entry["register"] == "QUEUE_STATUS" and entry["offset"] == 1:
+            release = pop_cycle(errors, entry, lines, before)
+            if release is None:
+                continue
+            if entry["request"] == "abort" and entry["head"] == "measure":
+                reference = release
+        elif reference is None:
+            errors.append(f"{name}: no pop cycle from an earlier sweep")
+            continue
+        else:
+            release = reference
+        summary.append(f"{name} pop at w' + {release}")
+
+        irq_lines = []
+        if entry["request"] == "push":
+            irq_path = os.path.join(run_dir, f"pop_{name}_irq.txt")
+            irq_lines = read_lines(irq_path) if os.path.exists(irq_path) else []
+            if len(irq_lines) != len(entry["gaps"]):
+                errors.append(f"{name}: {len(irq_lines)} IRQ_STATUS reads")
+                irq_lines = []
+
+        armed = []
+        for k, (gap, line) in enumerate(zip(entry["gaps"], lines)):
+            where = f"{name} gap {gap} (pop in w + {release - gap})"
+            response = int(line[2])
+            value = int(line[3], 16)
+            image_path = os.path.join(run_dir, f"pop_{name}_{gap}.dump")
+            if not os.path.exists(image_path):
+                errors.append(f"{where}: no record dump")
+                continue
+            image = scr.read_image(image_path)
+            cookie = entry["cookie"]
+
+            # Reads in cycle w or w + 1 show the state before the request
+            if entry["register"] == "QUEUE_STATUS" and entry["offset"] == 0:
+                popped = (value & QUEUE_MASK) == queue_level(before - 1)
+                if (value & QUEUE_MASK) not in (queue_level(before), queue_level(before - 1)):
+                    errors.append(f"{where}: QUEUE_STATUS {value & QUEUE_MASK:03x} in cycle w")
+                elif popped != (gap >= release + 1):
+                    errors.append(f"{where}: QUEUE_STATUS {value & QUEUE_MASK:03x} in cycle w")
+            if entry["register"] == "STATUS":
+                if value & 0x9E:
+                    errors.append(f"{where}: STATUS {value:02x} in cycle w + 1")
+                if value & 0x1 and gap < release:
+                    errors.append(f"{where}: PRIMARY_BUSY in cycle w + 1 before the pop")
+                armed.append(bool(value & 0x1))
+
+            if entry["request"] == "abort":
+                if response != scr.OKAY:
+                    errors.append(f"{where}: abort answered {response}")
+                kept = release - gap <= 1
+                if not kept:
+                    status, cause = "FLUSHED", 0
+                elif entry["head"] == "invalid":
+                    status, cause = "DESC_ERROR", POP_CAUSE
+                else:
+                    status, cause = "ABORTED", 0
+                judge_record(errors, where, record_words(image, 1), "measure", status,
+                             cookie + 1, 1, cause)
+            else:
+                accepted = release - gap <= -1
+                if response != (scr.OKAY if accepted else scr.SLVERR):
+                    errors.append(f"{where}: push answered {response}, "
+                                  f"{'OKAY' if accepted else 'SLVERR'} expected")
+                if irq_lines:
+                    overflow = bool(int(irq_lines[k][3], 16) & 0x2)
+                    if overflow == accepted:
+                        errors.append(f"{where}: QUEUE_OVERFLOW {int(overflow)}")
+                last = 17
+                if accepted:
+                    judge_record(errors, where, record_words(image, 17), "measure", "FLUSHED",
+                                 cookie + 0x40, 17)
+                    last = 18
+                judge_record(errors, where, record_words(image, last), "abort", "DONE",
+                             cookie + 0x80, last)
+                if not accepted and any(word is not None for word in record_words(image, 18)):
+                    errors.append(f"{where}: a record after the abort's own")
+        if armed:
+            if True in armed:
+                first = armed.index(True)
+                if not all(armed[first:]):
+                    errors.append(f"{name}: PRIMARY_BUSY not monotonic over the sweep")
+                summary.append(f"{name} PRIMARY_BUSY from w' + {entry['gaps'][first]}")
+            else:
+                errors.append(f"{name}: PRIMARY_BUSY never seen in cycle w + 1")
+    print("check_case: " + ", ".join(summary))
+    return errors
+
+
+# ---------------------------------------------------------------------------
 # Low-SNR gear
 # ---------------------------------------------------------------------------
 @test
