@@ -9,6 +9,7 @@ import numpy as np
 
 import channel
 import checker
+import data
 import script as scr
 from bench import CUSTOM_TARGET, DRAIN_CYCLES, RECORD_TIMEOUT, Bench
 from cases import RESET_VALUES, check, expect_abort, expect_reset_registers, finish, test, user_pattern
@@ -733,6 +734,186 @@ def check_pop_sweeps(gen_dir, run_dir):
             else:
                 errors.append(f"{name}: PRIMARY_BUSY never seen in cycle w + 1")
     print("check_case: " + ", ".join(summary))
+    return errors
+
+
+# ---------------------------------------------------------------------------
+# Aborts against the end of a scope
+# ---------------------------------------------------------------------------
+END_GAPS = tuple(range(2, 101))
+END_WINDOW = 0x10000
+END_LEAD = 40
+SCOPE_BYTES = 32
+
+
+def end_point(s, info, gap, region, cookie):
+    """Abort at x + gap, x a timed write a fixed number of cycles before the gate rise."""
+    s.push(data.scope_descriptor("adc", "rise", 8, 8, offset=region, length=0x100,
+                                 cookie=cookie))
+    s.wr("QUEUE_WORD0", scr.descriptor("abort", cookie=cookie + 0x800)[0])
+    s.wait_line(info.rise_cycle - END_LEAD)
+    wr_timed(s, "IRQ_ENABLE", 0)
+    wr_rd_at(s, gap, "QUEUE_WORD7", 0, "STATUS", 1, "end_abort.txt")
+
+
+@test
+def abort_end_timing(build_dir):
+    """Aborts swept cycle by cycle across the end of a scope on the ADC probe.
+
+    Each scope triggers on a gate rise and drains two beats in one burst,
+    whose write response is the last event the scope waits for. The AXI4
+    handshakes are logged, so the check places every abort against that
+    response and against the scope's record burst.
+    """
+    bench = Bench()
+    s = bench.script
+    infos = [bench.gate("prbs7", samples=600, gap_cycles=700) for _ in END_GAPS]
+    s.timeout(infos[-1].fall_cycle + 200000)
+    s.record_ring(64)
+    data.window_writes(s, CAPTURE_CLIENT, CAPTURE_BASE, END_WINDOW)
+    s.add("axi_b_delay", 0)
+    s.add("bus_log", "end_bus.txt")
+    s.play()
+    plan = []
+    for k, (gap, info) in enumerate(zip(END_GAPS, infos)):
+        cookie = 0x100 + k
+        region = (k % (END_WINDOW // 0x100)) * 0x100
+        if k:
+            s.wait_line(infos[k - 1].fall_cycle + 100)
+        end_point(s, info, gap, region, cookie)
+        s.ring(2 * k + 2, RECORD_TIMEOUT)
+        s.expect_head(2 * k + 1, "abort", "DONE", cookie + 0x800)
+        s.dump_memory(scr.RING_BASE + (2 * k % 64) * scr.RECORD_BYTES, 64, f"end_{gap}.dump")
+        s.wr("RING_RD", 2 * k + 2)
+        plan.append({"gap": gap, "cookie": cookie, "record": 2 * k,
+                     "region": CAPTURE_BASE + region})
+    s.add("bus_log_stop")
+    s.wait_play()
+    with open(os.path.join(build_dir, "end_plan.json"), "w") as handle:
+        json.dump(plan, handle)
+    open(os.path.join(build_dir, "check"), "w").close()
+    bench.notes["end_gaps"] = f"{END_GAPS[0]} to {END_GAPS[-1]}"
+    return finish(bench, build_dir)
+
+
+def bus_bursts(path):
+    """Bursts of a handshake log as [AW cycle, address, beats, B cycle]."""
+    bursts = []
+    responses = 0
+    for fields in read_lines(path):
+        if fields[0] == "aw":
+            bursts.append([int(fields[1]), int(fields[3], 16), int(fields[4]), None])
+        elif fields[0] == "b":
+            if responses >= len(bursts):
+                raise ValueError(f"B at cycle {fields[1]} before its AW")
+            bursts[responses][3] = int(fields[1])
+            responses += 1
+    return bursts
+
+
+@check("abort_end_timing")
+def check_end_sweep(gen_dir, run_dir):
+    """Outcome of each abort against the scope's last write response.
+
+    An abort that reaches the dispatcher (cycle w + 1) before that response
+    must end the scope ABORTED, and one after the scope's record was issued
+    leaves it DONE. Between the two the outcome must change once.
+    """
+    errors = []
+    with open(os.path.join(gen_dir, "end_plan.json")) as handle:
+        plan = json.load(handle)
+    try:
+        lines = read_lines(os.path.join(run_dir, "end_abort.txt"))
+        bursts = bus_bursts(os.path.join(run_dir, "end_bus.txt"))
+    except (OSError, ValueError) as error:
+        return [f"cannot read the run's logs: {error}"]
+    if len(lines) != len(plan):
+        return [f"{len(lines)} aborts ran of {len(plan)}"]
+
+    points = []
+    offsets = set()
+    for entry, line in zip(plan, lines):
+        write = int(line[1])
+        start = write - entry["gap"]
+        status_read = int(line[3], 16)
+        image = scr.read_image(os.path.join(run_dir, f"end_{entry['gap']}.dump"))
+        slot = scr.RING_BASE + (entry["record"] % 64) * scr.RECORD_BYTES
+        data_bursts = [b for b in bursts if b[1] == entry["region"]]
+        record_bursts = [b for b in bursts if b[1] == slot and b[0] > start]
+        points.append((entry, write, start, status_read, image, data_bursts, record_bursts))
+        if len(data_bursts) == 1 and data_bursts[0][3] is not None:
+            offsets.add(data_bursts[0][3] - start)
+    if len(offsets) != 1:
+        return [f"the scope's write response lies at x + {sorted(offsets)}, not one offset"]
+    response_offset = offsets.pop()
+
+    outcomes = []
+    for entry, write, start, status_read, image, data_bursts, record_bursts in points:
+        edge = write - (start + response_offset)
+        where = f"abort at gap {entry['gap']} (w = b {edge:+d})"
+        record = image
+        if record is None or any(word is None for word in record):
+            errors.append(f"{where}: scope record not written whole")
+            continue
+        status = (record[0] >> 8) & 0xFF
+        if record[0] & 0xFFFF00FF != (entry["cookie"] << 16) | scr.OPCODE["scope"]:
+            errors.append(f"{where}: scope record head {record[0]:08x}")
+        if record[1] & 0xF07 or any(record[3:56]):
+            errors.append(f"{where}: scope record FLAGS or counters nonzero")
+        if len(data_bursts) > 1:
+            errors.append(f"{where}: {len(data_bursts)} data bursts")
+        burst = data_bursts[0] if data_bursts else None
+        if not record_bursts:
+            errors.append(f"{where}: no record burst after the scope")
+        elif burst is not None and record_bursts[0][0] <= burst[3]:
+            errors.append(f"{where}: record issued in cycle {record_bursts[0][0]}, "
+                          f"before the data response in {burst[3]}")
+        record_issue = record_bursts[0][0] if record_bursts else None
+        address = record[56] | ((record[57] & 0xFF) << 32)
+        if 2 * (record[59] + record[60]) != record[58]:
+            errors.append(f"{where}: record gives {record[59]} + {record[60]} samples written "
+                          f"and LENGTH {record[58]}")
+
+        if status == checker.STATUS["DONE"]:
+            if burst is None:
+                errors.append(f"{where}: DONE without a data burst")
+            elif edge <= -2:
+                errors.append(f"{where}: DONE, but the abort reached the dispatcher in "
+                              f"cycle w + 1 = b {edge + 1:+d}, before the last write response")
+            if record[58] != SCOPE_BYTES or address != entry["region"] or \
+                    record[59:64] != [8, 8, 0, 0, 0]:
+                errors.append(f"{where}: DONE record LENGTH {record[58]} ADDRESS {address:x} "
+                              f"results {record[59:64]}")
+        elif status == checker.STATUS["ABORTED"]:
+            if record_issue is not None and record_issue <= write + 1:
+                errors.append(f"{where}: ABORTED, but its record was issued in cycle "
+                              f"w {record_issue - write:+d}")
+            if burst is not None and burst[0] >= write + 2:
+                errors.append(f"{where}: ABORTED, and a data burst was issued in cycle "
+                              f"w {burst[0] - write:+d}")
+            length = SCOPE_BYTES if burst is not None else 0
+            if record[58] != length or (burst is not None and address != entry["region"]):
+                errors.append(f"{where}: ABORTED record LENGTH {record[58]} ADDRESS {address:x}")
+        else:
+            errors.append(f"{where}: status {status}")
+
+        # STATUS in cycle w + 1 is the state before the abort
+        if edge <= -2 and not status_read & 0x2:
+            errors.append(f"{where}: CAPTURE_BUSY clear in cycle w + 1")
+        if status_read & 0x8D:
+            errors.append(f"{where}: STATUS {status_read:02x} in cycle w + 1")
+        outcomes.append((edge, status))
+
+    statuses = [status for _, status in outcomes]
+    done = checker.STATUS["DONE"]
+    if done not in statuses or checker.STATUS["ABORTED"] not in statuses:
+        errors.append("the sweep did not cross the end of the scope")
+    else:
+        first = statuses.index(done)
+        if any(status != done for status in statuses[first:]):
+            errors.append("an abort ended a scope that an earlier abort left DONE")
+        print(f"check_case: write response at x + {response_offset}, ABORTED up to w = b "
+              f"{outcomes[first - 1][0]:+d}, DONE from w = b {outcomes[first][0]:+d}")
     return errors
 
 
