@@ -217,15 +217,17 @@ push_pop_timing              Aborts and pushes swept over cycles w' + 2 to w' + 
                              QUEUE_STATUS in cycle w + 1 of each point places the pop. The
                              popped head keeps its validation result (DESC_ERROR) or ABORTED
                              for a pop up to w + 1 and is FLUSHED after it, a push to a full
-                             queue is accepted only after a pop before w, and QUEUE_STATUS in
-                             cycle w and STATUS in cycle w + 1 show the state before the request
+                             queue is accepted only if the pop came before cycle w, and
+                             QUEUE_STATUS in cycle w and STATUS in cycle w + 1 show the state
+                             before the request
 abort_end_timing             Aborts swept cycle by cycle across the end of a scope on the ADC
-                             probe whose two beats go in one burst, with the AXI4 handshakes
-                             logged. An abort that reaches the dispatcher before the burst's
-                             write response ends the scope ABORTED, one after its record burst
-                             leaves it DONE, the outcome changes once, and each record gives
-                             LENGTH and ADDRESS of what was written and samples that match
-                             LENGTH
+                             probe (two beats in one burst) and of an ADC histogram over one
+                             gate (four bursts), with the AXI4 handshakes logged. An abort that
+                             reaches the dispatcher before the last write response ends the
+                             command ABORTED, one after its record burst leaves it DONE, the
+                             outcome changes once, an aborted scope issues no later burst, and
+                             each record gives LENGTH and ADDRESS of what was written, with
+                             scope samples that match LENGTH
 gear_end                     TR_GEAR reset value and mask, measures with gear_end 64, 4,000
                              and 0 exact against the model
 ============================ ===================================================================

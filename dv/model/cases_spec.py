@@ -491,9 +491,9 @@ POP_SWEEPS = (
 POP_CAUSE = 3
 
 
-def wr_rd_at(s, gap, address, data, read_address, offset, file):
+def wr_rd_at(s, gap, address, value, read_address, offset, file):
     s.add("wr_rd_at", scr.hex_word(gap), scr.hex_word(address_of(address)),
-          scr.hex_word(data, 32), scr.hex_word(address_of(read_address)), scr.hex_word(offset),
+          scr.hex_word(value, 32), scr.hex_word(address_of(read_address)), scr.hex_word(offset),
           file)
 
 
@@ -649,17 +649,17 @@ def check_pop_sweeps(gen_dir, run_dir):
 
         # Pop cycle from the gap, w' being the RING_RD write
         if entry["register"] == "QUEUE_STATUS" and entry["offset"] == 1:
-            release = pop_cycle(errors, entry, lines, before)
-            if release is None:
+            pop_gap = pop_cycle(errors, entry, lines, before)
+            if pop_gap is None:
                 continue
             if entry["request"] == "abort" and entry["head"] == "measure":
-                reference = release
+                reference = pop_gap
         elif reference is None:
             errors.append(f"{name}: no pop cycle from an earlier sweep")
             continue
         else:
-            release = reference
-        summary.append(f"{name} pop at w' + {release}")
+            pop_gap = reference
+        summary.append(f"{name} pop at w' + {pop_gap}")
 
         irq_lines = []
         if entry["request"] == "push":
@@ -671,7 +671,7 @@ def check_pop_sweeps(gen_dir, run_dir):
 
         armed = []
         for k, (gap, line) in enumerate(zip(entry["gaps"], lines)):
-            where = f"{name} gap {gap} (pop in w + {release - gap})"
+            where = f"{name} gap {gap} (pop in w + {pop_gap - gap})"
             response = int(line[2])
             value = int(line[3], 16)
             image_path = os.path.join(run_dir, f"pop_{name}_{gap}.dump")
@@ -686,19 +686,19 @@ def check_pop_sweeps(gen_dir, run_dir):
                 popped = (value & QUEUE_MASK) == queue_level(before - 1)
                 if (value & QUEUE_MASK) not in (queue_level(before), queue_level(before - 1)):
                     errors.append(f"{where}: QUEUE_STATUS {value & QUEUE_MASK:03x} in cycle w")
-                elif popped != (gap >= release + 1):
+                elif popped != (gap >= pop_gap + 1):
                     errors.append(f"{where}: QUEUE_STATUS {value & QUEUE_MASK:03x} in cycle w")
             if entry["register"] == "STATUS":
                 if value & 0x9E:
                     errors.append(f"{where}: STATUS {value:02x} in cycle w + 1")
-                if value & 0x1 and gap < release:
+                if value & 0x1 and gap < pop_gap:
                     errors.append(f"{where}: PRIMARY_BUSY in cycle w + 1 before the pop")
                 armed.append(bool(value & 0x1))
 
             if entry["request"] == "abort":
                 if response != scr.OKAY:
                     errors.append(f"{where}: abort answered {response}")
-                kept = release - gap <= 1
+                kept = pop_gap - gap <= 1
                 if not kept:
                     status, cause = "FLUSHED", 0
                 elif entry["head"] == "invalid":
@@ -708,7 +708,7 @@ def check_pop_sweeps(gen_dir, run_dir):
                 judge_record(errors, where, record_words(image, 1), "measure", status,
                              cookie + 1, 1, cause)
             else:
-                accepted = release - gap <= -1
+                accepted = pop_gap - gap <= -1
                 if response != (scr.OKAY if accepted else scr.SLVERR):
                     errors.append(f"{where}: push answered {response}, "
                                   f"{'OKAY' if accepted else 'SLVERR'} expected")
@@ -738,61 +738,84 @@ def check_pop_sweeps(gen_dir, run_dir):
 
 
 # ---------------------------------------------------------------------------
-# Aborts against the end of a scope
+# Aborts against the end of a scope or a histogram
 # ---------------------------------------------------------------------------
-END_GAPS = tuple(range(2, 101))
-END_WINDOW = 0x10000
+HISTO_BASE = 0x22_0000_0000
 END_LEAD = 40
-SCOPE_BYTES = 32
+END_SWEEPS = {
+    # kind: client, base, window, region size, bytes written, gaps
+    "scope": (CAPTURE_CLIENT, CAPTURE_BASE, 0x10000, 0x100, 32, tuple(range(2, 101))),
+    "histo": (data.HISTO_CLIENT, HISTO_BASE, 0x20000, 0x400, data.HISTO_BYTES,
+              tuple(range(2, 241))),
+}
+END_BUSY = {"scope": 0x2, "histo": 0x8}
 
 
-def end_point(s, info, gap, region, cookie):
-    """Abort at x + gap, x a timed write a fixed number of cycles before the gate rise."""
-    s.push(data.scope_descriptor("adc", "rise", 8, 8, offset=region, length=0x100,
-                                 cookie=cookie))
+def end_point(s, kind, info, gap, region, cookie):
+    """Abort at x + gap, x a timed write a fixed number of cycles before the gate edge."""
+    size = END_SWEEPS[kind][3]
+    if kind == "scope":
+        s.push(data.scope_descriptor("adc", "rise", 8, 8, offset=region, length=size,
+                                     cookie=cookie))
+        edge = info.rise_cycle
+    else:
+        s.push(data.histo_descriptor("adc", 1, offset=region, length=size, cookie=cookie))
+        edge = info.fall_cycle
     s.wr("QUEUE_WORD0", scr.descriptor("abort", cookie=cookie + 0x800)[0])
-    s.wait_line(info.rise_cycle - END_LEAD)
+    s.wait_line(edge - END_LEAD)
     wr_timed(s, "IRQ_ENABLE", 0)
-    wr_rd_at(s, gap, "QUEUE_WORD7", 0, "STATUS", 1, "end_abort.txt")
+    wr_rd_at(s, gap, "QUEUE_WORD7", 0, "STATUS", 1, f"end_{kind}.txt")
 
 
 @test
 def abort_end_timing(build_dir):
-    """Aborts swept cycle by cycle across the end of a scope on the ADC probe.
+    """Aborts swept cycle by cycle across the end of a scope and of a histogram.
 
-    Each scope triggers on a gate rise and drains two beats in one burst,
-    whose write response is the last event the scope waits for. The AXI4
-    handshakes are logged, so the check places every abort against that
-    response and against the scope's record burst.
+    A scope on the ADC probe triggers on a gate rise and drains two beats in
+    one burst. A histogram of the ADC over one gate writes its bins in four
+    bursts after the gate falls. The last write response is the last event
+    either waits for. The AXI4 handshakes are logged, so the check places
+    every abort against that response and against the command's record burst.
     """
     bench = Bench()
     s = bench.script
-    infos = [bench.gate("prbs7", samples=600, gap_cycles=700) for _ in END_GAPS]
-    s.timeout(infos[-1].fall_cycle + 200000)
+    infos = {kind: [bench.gate("prbs7", samples=600, gap_cycles=700) for _ in sweep[5]]
+             for kind, sweep in END_SWEEPS.items()}
+    s.timeout(infos["histo"][-1].fall_cycle + 200000)
     s.record_ring(64)
-    data.window_writes(s, CAPTURE_CLIENT, CAPTURE_BASE, END_WINDOW)
+    for client, base, window, _, _, _ in END_SWEEPS.values():
+        data.window_writes(s, client, base, window)
     s.add("axi_b_delay", 0)
     s.add("bus_log", "end_bus.txt")
     s.play()
     plan = []
-    for k, (gap, info) in enumerate(zip(END_GAPS, infos)):
-        cookie = 0x100 + k
-        region = (k % (END_WINDOW // 0x100)) * 0x100
-        if k:
-            s.wait_line(infos[k - 1].fall_cycle + 100)
-        end_point(s, info, gap, region, cookie)
-        s.ring(2 * k + 2, RECORD_TIMEOUT)
-        s.expect_head(2 * k + 1, "abort", "DONE", cookie + 0x800)
-        s.dump_memory(scr.RING_BASE + (2 * k % 64) * scr.RECORD_BYTES, 64, f"end_{gap}.dump")
-        s.wr("RING_RD", 2 * k + 2)
-        plan.append({"gap": gap, "cookie": cookie, "record": 2 * k,
-                     "region": CAPTURE_BASE + region})
+    number = 0
+    previous = None
+    for kind, (_, base, window, size, _, gaps) in END_SWEEPS.items():
+        s.comment(f"aborts across the end of a {kind}")
+        for k, (gap, info) in enumerate(zip(gaps, infos[kind])):
+            cookie = (0x1000 if kind == "scope" else 0x2000) + k
+            region = (k % (window // size)) * size
+            if previous is not None:
+                s.wait_line(previous.fall_cycle + 100)
+            end_point(s, kind, info, gap, region, cookie)
+            s.ring(number + 2, RECORD_TIMEOUT)
+            s.expect_head(number + 1, "abort", "DONE", cookie + 0x800)
+            s.dump_memory(scr.RING_BASE + (number % 64) * scr.RECORD_BYTES, 64,
+                          f"end_{kind}_{gap}.dump")
+            s.wr("RING_RD", number + 2)
+            plan.append({"kind": kind, "gap": gap, "cookie": cookie, "record": number,
+                         "region": base + region,
+                         "samples": channel.LANES * (info.fall_cycle - info.rise_cycle)})
+            number += 2
+            previous = info
     s.add("bus_log_stop")
     s.wait_play()
     with open(os.path.join(build_dir, "end_plan.json"), "w") as handle:
         json.dump(plan, handle)
     open(os.path.join(build_dir, "check"), "w").close()
-    bench.notes["end_gaps"] = f"{END_GAPS[0]} to {END_GAPS[-1]}"
+    for kind, sweep in END_SWEEPS.items():
+        bench.notes[f"{kind}_gaps"] = f"{sweep[5][0]} to {sweep[5][-1]}"
     return finish(bench, build_dir)
 
 
@@ -811,109 +834,124 @@ def bus_bursts(path):
     return bursts
 
 
+def judge_end(errors, kind, entry, where, record, edge, write, bursts, record_issue):
+    status = (record[0] >> 8) & 0xFF
+    opcode = scr.OPCODE[kind]
+    full = END_SWEEPS[kind][4]
+    written = 16 * sum(burst[2] for burst in bursts)
+    address = record[56] | ((record[57] & 0xFF) << 32)
+    if record[0] & 0xFFFF00FF != (entry["cookie"] << 16) | opcode:
+        errors.append(f"{where}: record head {record[0]:08x}")
+    if record[1] & 0xF07 or any(record[3:56]):
+        errors.append(f"{where}: record FLAGS or counters nonzero")
+    if bursts and record_issue is not None and record_issue <= max(b[3] for b in bursts):
+        errors.append(f"{where}: record issued in cycle w {record_issue - write:+d}, before "
+                      f"the last data response")
+    if record[58] != written or (written and address != entry["region"]):
+        errors.append(f"{where}: record LENGTH {record[58]} ADDRESS {address:x}, "
+                      f"{written} bytes written from {entry['region']:x}")
+    if kind == "scope" and 2 * (record[59] + record[60]) != record[58]:
+        errors.append(f"{where}: record gives {record[59]} + {record[60]} samples written "
+                      f"and LENGTH {record[58]}")
+
+    if status == checker.STATUS["DONE"]:
+        if written != full:
+            errors.append(f"{where}: DONE with {written} bytes written")
+        elif edge <= -2:
+            errors.append(f"{where}: DONE, but the abort reached the dispatcher in "
+                          f"cycle w + 1 = b {edge + 1:+d}, before the last write response")
+        if kind == "scope":
+            results = [8, 8, 0, 0, 0]
+        else:
+            results = [entry["samples"], 0, 1, 0, 0]
+        if record[59:64] != results:
+            errors.append(f"{where}: DONE record results {record[59:64]}, expected {results}")
+    elif status == checker.STATUS["ABORTED"]:
+        if record_issue is not None and record_issue <= write + 1:
+            errors.append(f"{where}: ABORTED, but its record was issued in cycle "
+                          f"w {record_issue - write:+d}")
+        late = [b[0] - write for b in bursts if b[0] >= write + 2]
+        if kind == "scope" and late:
+            errors.append(f"{where}: ABORTED, and a data burst was issued in cycle w +{late[0]}")
+    else:
+        errors.append(f"{where}: status {status}")
+    return status
+
+
 @check("abort_end_timing")
-def check_end_sweep(gen_dir, run_dir):
-    """Outcome of each abort against the scope's last write response.
+def check_end_sweeps(gen_dir, run_dir):
+    """Outcome of each abort against the command's last write response.
 
     An abort that reaches the dispatcher (cycle w + 1) before that response
-    must end the scope ABORTED, and one after the scope's record was issued
-    leaves it DONE. Between the two the outcome must change once.
+    must end the command ABORTED, and one after the command's record was
+    issued leaves it DONE. Between the two the outcome must change once.
     """
     errors = []
     with open(os.path.join(gen_dir, "end_plan.json")) as handle:
         plan = json.load(handle)
     try:
-        lines = read_lines(os.path.join(run_dir, "end_abort.txt"))
         bursts = bus_bursts(os.path.join(run_dir, "end_bus.txt"))
+        lines = {kind: read_lines(os.path.join(run_dir, f"end_{kind}.txt"))
+                 for kind in END_SWEEPS}
     except (OSError, ValueError) as error:
         return [f"cannot read the run's logs: {error}"]
-    if len(lines) != len(plan):
-        return [f"{len(lines)} aborts ran of {len(plan)}"]
 
-    points = []
-    offsets = set()
-    for entry, line in zip(plan, lines):
-        write = int(line[1])
-        start = write - entry["gap"]
-        status_read = int(line[3], 16)
-        image = scr.read_image(os.path.join(run_dir, f"end_{entry['gap']}.dump"))
-        slot = scr.RING_BASE + (entry["record"] % 64) * scr.RECORD_BYTES
-        data_bursts = [b for b in bursts if b[1] == entry["region"]]
-        record_bursts = [b for b in bursts if b[1] == slot and b[0] > start]
-        points.append((entry, write, start, status_read, image, data_bursts, record_bursts))
-        if len(data_bursts) == 1 and data_bursts[0][3] is not None:
-            offsets.add(data_bursts[0][3] - start)
-    if len(offsets) != 1:
-        return [f"the scope's write response lies at x + {sorted(offsets)}, not one offset"]
-    response_offset = offsets.pop()
-
-    outcomes = []
-    for entry, write, start, status_read, image, data_bursts, record_bursts in points:
-        edge = write - (start + response_offset)
-        where = f"abort at gap {entry['gap']} (w = b {edge:+d})"
-        record = image
-        if record is None or any(word is None for word in record):
-            errors.append(f"{where}: scope record not written whole")
+    for kind, sweep in END_SWEEPS.items():
+        entries = [entry for entry in plan if entry["kind"] == kind]
+        if len(lines[kind]) != len(entries):
+            errors.append(f"{kind}: {len(lines[kind])} aborts ran of {len(entries)}")
             continue
-        status = (record[0] >> 8) & 0xFF
-        if record[0] & 0xFFFF00FF != (entry["cookie"] << 16) | scr.OPCODE["scope"]:
-            errors.append(f"{where}: scope record head {record[0]:08x}")
-        if record[1] & 0xF07 or any(record[3:56]):
-            errors.append(f"{where}: scope record FLAGS or counters nonzero")
-        if len(data_bursts) > 1:
-            errors.append(f"{where}: {len(data_bursts)} data bursts")
-        burst = data_bursts[0] if data_bursts else None
-        if not record_bursts:
-            errors.append(f"{where}: no record burst after the scope")
-        elif burst is not None and record_bursts[0][0] <= burst[3]:
-            errors.append(f"{where}: record issued in cycle {record_bursts[0][0]}, "
-                          f"before the data response in {burst[3]}")
-        record_issue = record_bursts[0][0] if record_bursts else None
-        address = record[56] | ((record[57] & 0xFF) << 32)
-        if 2 * (record[59] + record[60]) != record[58]:
-            errors.append(f"{where}: record gives {record[59]} + {record[60]} samples written "
-                          f"and LENGTH {record[58]}")
 
-        if status == checker.STATUS["DONE"]:
-            if burst is None:
-                errors.append(f"{where}: DONE without a data burst")
-            elif edge <= -2:
-                errors.append(f"{where}: DONE, but the abort reached the dispatcher in "
-                              f"cycle w + 1 = b {edge + 1:+d}, before the last write response")
-            if record[58] != SCOPE_BYTES or address != entry["region"] or \
-                    record[59:64] != [8, 8, 0, 0, 0]:
-                errors.append(f"{where}: DONE record LENGTH {record[58]} ADDRESS {address:x} "
-                              f"results {record[59:64]}")
-        elif status == checker.STATUS["ABORTED"]:
-            if record_issue is not None and record_issue <= write + 1:
-                errors.append(f"{where}: ABORTED, but its record was issued in cycle "
-                              f"w {record_issue - write:+d}")
-            if burst is not None and burst[0] >= write + 2:
-                errors.append(f"{where}: ABORTED, and a data burst was issued in cycle "
-                              f"w {burst[0] - write:+d}")
-            length = SCOPE_BYTES if burst is not None else 0
-            if record[58] != length or (burst is not None and address != entry["region"]):
-                errors.append(f"{where}: ABORTED record LENGTH {record[58]} ADDRESS {address:x}")
-        else:
-            errors.append(f"{where}: status {status}")
+        # Last write response of a complete command, from the start write x
+        points = []
+        offsets = set()
+        starts = [int(line[1]) - entry["gap"] for entry, line in zip(entries, lines[kind])]
+        for k, (entry, line) in enumerate(zip(entries, lines[kind])):
+            write = int(line[1])
+            start = starts[k]
+            stop = starts[k + 1] if k + 1 < len(starts) else float("inf")
+            own = [b for b in bursts if entry["region"] <= b[1] < entry["region"] + sweep[3]
+                   and start < b[0] < stop]
+            slot = scr.RING_BASE + (entry["record"] % 64) * scr.RECORD_BYTES
+            records = [b for b in bursts if b[1] == slot and start < b[0] < stop]
+            points.append((entry, write, start, int(line[3], 16), own, records))
+            if 16 * sum(b[2] for b in own) == sweep[4] and all(b[3] for b in own):
+                offsets.add(max(b[3] for b in own) - start)
+        if len(offsets) != 1:
+            errors.append(f"{kind}: last write response at x + {sorted(offsets)}, not one offset")
+            continue
+        response = offsets.pop()
 
-        # STATUS in cycle w + 1 is the state before the abort
-        if edge <= -2 and not status_read & 0x2:
-            errors.append(f"{where}: CAPTURE_BUSY clear in cycle w + 1")
-        if status_read & 0x8D:
-            errors.append(f"{where}: STATUS {status_read:02x} in cycle w + 1")
-        outcomes.append((edge, status))
+        outcomes = []
+        for entry, write, start, status_read, own, records in points:
+            edge = write - (start + response)
+            where = f"{kind} abort at gap {entry['gap']} (w = b {edge:+d})"
+            image = scr.read_image(os.path.join(run_dir, f"end_{kind}_{entry['gap']}.dump"))
+            if any(word is None for word in image):
+                errors.append(f"{where}: record not written whole")
+                continue
+            if not records:
+                errors.append(f"{where}: no record burst")
+            status = judge_end(errors, kind, entry, where, image, edge, write, own,
+                               records[0][0] if records else None)
 
-    statuses = [status for _, status in outcomes]
-    done = checker.STATUS["DONE"]
-    if done not in statuses or checker.STATUS["ABORTED"] not in statuses:
-        errors.append("the sweep did not cross the end of the scope")
-    else:
+            # STATUS in cycle w + 1 is the state before the abort
+            if edge <= -2 and not status_read & END_BUSY[kind]:
+                errors.append(f"{where}: busy bit clear in cycle w + 1")
+            if status_read & 0x8F & ~END_BUSY[kind]:
+                errors.append(f"{where}: STATUS {status_read:02x} in cycle w + 1")
+            outcomes.append((edge, status))
+
+        statuses = [status for _, status in outcomes]
+        done = checker.STATUS["DONE"]
+        if done not in statuses or checker.STATUS["ABORTED"] not in statuses:
+            errors.append(f"{kind}: the sweep did not cross the end")
+            continue
         first = statuses.index(done)
         if any(status != done for status in statuses[first:]):
-            errors.append("an abort ended a scope that an earlier abort left DONE")
-        print(f"check_case: write response at x + {response_offset}, ABORTED up to w = b "
-              f"{outcomes[first - 1][0]:+d}, DONE from w = b {outcomes[first][0]:+d}")
+            errors.append(f"{kind}: an abort ended a command that an earlier abort left DONE")
+        print(f"check_case: {kind} write response at x + {response}, ABORTED up to "
+              f"w = b {outcomes[first - 1][0]:+d}, DONE from w = b {outcomes[first][0]:+d}")
     return errors
 
 
