@@ -228,6 +228,11 @@ abort_end_timing             Aborts swept cycle by cycle across the end of a sco
                              outcome changes once, an aborted scope issues no later burst, and
                              each record gives LENGTH and ADDRESS of what was written, with
                              scope samples that match LENGTH
+abort_measure_end            Aborts swept across the cycle in which a measure reaches its bits,
+                             each with a read of CHECKED in cycle w + 2 (28 points) or w + 1 (13
+                             points near the end). A read that holds the bits asks for DONE with
+                             the model's counters, and one in cycle w + 2 that does not asks for
+                             ABORTED with CHECKED between the value read and the bits
 gear_end                     TR_GEAR reset value and mask, measures with gear_end 64, 4,000
                              and 0 exact against the model
 ============================ ===================================================================

@@ -956,6 +956,123 @@ def check_end_sweeps(gen_dir, run_dir):
 
 
 # ---------------------------------------------------------------------------
+# Aborts against the end of a measure
+# ---------------------------------------------------------------------------
+MEASURE_LEAD = 10
+MEASURE_CLOSE = tuple(range(286, 299))
+
+
+@test
+def abort_measure_end(build_dir):
+    """Aborts swept across the cycle in which a measure reaches its bits.
+
+    Every abort of the first sweep comes with a read of CHECKED in cycle
+    w + 2, which counts the increments up to cycle w + 1. The measure must
+    end DONE exactly when that read has reached its bits. A second sweep
+    near the end reads CHECKED in cycle w + 1, where bits reached means DONE.
+    """
+    bench = Bench()
+    s = bench.script
+    points = [(offset, 2) for offset in sorted(SWEEP_COARSE + SWEEP_FINE)]
+    points += [(offset, 1) for offset in MEASURE_CLOSE]
+    infos = [bench.gate("prbs7", samples=4300, gap_cycles=1200) for _ in points]
+    times = bench.track.bit_times()
+    s.timeout(infos[-1].fall_cycle + 200000)
+    s.record_ring(64)
+    values = bench.channel_registers()
+    values.update(bench.checker_registers())
+    s.setup(values)
+    s.wr("CONTROL", 1)
+    s.play()
+    plan = []
+    checked_low = scr.REG["COUNTER0"] + 8 * checker.COUNTER["CHECKED"]
+    for k, ((offset, read), info) in enumerate(zip(points, infos)):
+        checked = bench.checked_per_gate("prbs7", "epr4", [info])[0]
+        bits = checked // 2
+        model = bench.measure_model("prbs7", "epr4", bits, [info])
+        probe = checker.Measure(bench.setup, "prbs7", "epr4", 0)
+        probe.gate(bench.detected(info))
+        first_checked = info.data_bit + (probe.counter("BITS") - checked)
+        end_line = int(times[first_checked + bits - 1] // channel.LANES)
+        cookie = 0x300 + k
+        if k:
+            s.wait_line(infos[k - 1].fall_cycle + DRAIN_CYCLES // 3)
+        bench.push_measure("prbs7", "epr4", bits, cookie=cookie, commit=k == 0)
+        s.wr("QUEUE_WORD0", scr.descriptor("abort", cookie=0x380 + k)[0])
+        s.wait_line(end_line + offset - MEASURE_LEAD)
+        wr_timed(s, "IRQ_ENABLE", 0)
+        wr_rd_at(s, MEASURE_LEAD, "QUEUE_WORD7", 0, checked_low, read, "measure_end.txt")
+        s.ring(2 * k + 2, RECORD_TIMEOUT)
+        s.expect_head(2 * k + 1, "abort", "DONE", 0x380 + k)
+        s.dump_memory(scr.RING_BASE + (2 * k % 64) * scr.RECORD_BYTES, 64,
+                      f"measure_end_{k}.dump")
+        s.wr("RING_RD", 2 * k + 2)
+        plan.append({"offset": offset, "read": read, "bits": bits, "cookie": cookie,
+                     "counters": [int(c) for c in model.counters]})
+    s.wait_play()
+    with open(os.path.join(build_dir, "measure_plan.json"), "w") as handle:
+        json.dump(plan, handle)
+    open(os.path.join(build_dir, "check"), "w").close()
+    bench.notes["measure_points"] = len(points)
+    return finish(bench, build_dir)
+
+
+@check("abort_measure_end")
+def check_measure_end(gen_dir, run_dir):
+    """DONE with the model's counters where CHECKED read in w + 2 holds the bits.
+
+    A read in cycle w + 1 that holds the bits also asks for DONE, and one
+    that does not leaves the outcome open.
+    """
+    errors = []
+    with open(os.path.join(gen_dir, "measure_plan.json")) as handle:
+        plan = json.load(handle)
+    try:
+        lines = read_lines(os.path.join(run_dir, "measure_end.txt"))
+    except OSError as error:
+        return [f"cannot read the run's log: {error}"]
+    if len(lines) != len(plan):
+        return [f"{len(lines)} aborts ran of {len(plan)}"]
+    outcomes = []
+    for k, (entry, line) in enumerate(zip(plan, lines)):
+        where = f"abort at +{entry['offset']} read in w + {entry['read']}"
+        seen = int(line[3], 16)
+        image = scr.read_image(os.path.join(run_dir, f"measure_end_{k}.dump"))
+        if any(word is None for word in image):
+            errors.append(f"{where}: record not written whole")
+            continue
+        status = (image[0] >> 8) & 0xFF
+        counters = [image[4 + 2 * i] | ((image[5 + 2 * i] & 0xFFFF) << 32)
+                    for i in range(checker.COUNTERS)]
+        checked = counters[checker.COUNTER["CHECKED"]]
+        if image[0] & 0xFFFF00FF != (entry["cookie"] << 16) | scr.OPCODE["measure"]:
+            errors.append(f"{where}: record head {image[0]:08x}")
+        if seen > entry["bits"]:
+            errors.append(f"{where}: CHECKED {seen}, above bits {entry['bits']}")
+        elif seen == entry["bits"]:
+            if status != checker.STATUS["DONE"]:
+                errors.append(f"{where}: status {status}, but CHECKED reached bits "
+                              f"{entry['bits']} by cycle w + {entry['read'] - 1}")
+            for i, name in enumerate(checker.COUNTER_NAMES):
+                if name != "MSE" and counters[i] != entry["counters"][i]:
+                    errors.append(f"{where}: DONE with {name} {counters[i]}, "
+                                  f"model {entry['counters'][i]}")
+        elif entry["read"] == 2:
+            if status != checker.STATUS["ABORTED"]:
+                errors.append(f"{where}: status {status}, but CHECKED was {seen} of "
+                              f"{entry['bits']}")
+            if not seen <= checked <= entry["bits"]:
+                errors.append(f"{where}: ABORTED with CHECKED {checked}, {seen} read")
+        outcomes.append(f"+{entry['offset']}/{entry['read']}:{status}:{entry['bits'] - seen}")
+    print("check_case: offset/read cycle, status and bits missing at the read "
+          + " ".join(outcomes))
+    statuses = [outcome.split(":")[1] for outcome in outcomes]
+    if "0" not in statuses or "1" not in statuses:
+        errors.append("the sweep did not cross the end of the measure")
+    return errors
+
+
+# ---------------------------------------------------------------------------
 # Low-SNR gear
 # ---------------------------------------------------------------------------
 @test
