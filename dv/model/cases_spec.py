@@ -582,6 +582,12 @@ def read_lines(path):
         return [line.split() for line in handle if line.strip()]
 
 
+def read_errors(lines, name):
+    """Lines of wr_rd_at whose read was not answered OKAY."""
+    return [f"{name}: read of the write at cycle {line[1]} answered {line[4]}"
+            for line in lines if int(line[4]) != scr.OKAY]
+
+
 def record_words(image, number):
     return image[64 * number:64 * (number + 1)]
 
@@ -642,6 +648,7 @@ def check_pop_sweeps(gen_dir, run_dir):
             errors.append(f"{name}: no reads in {path}")
             continue
         lines = read_lines(path)
+        errors += read_errors(lines, name)
         if len(lines) != len(entry["gaps"]):
             errors.append(f"{name}: {len(lines)} points ran of {len(entry['gaps'])}")
             continue
@@ -897,6 +904,7 @@ def check_end_sweeps(gen_dir, run_dir):
         return [f"cannot read the run's logs: {error}"]
 
     for kind, sweep in END_SWEEPS.items():
+        errors += read_errors(lines[kind], kind)
         entries = [entry for entry in plan if entry["kind"] == kind]
         if len(lines[kind]) != len(entries):
             errors.append(f"{kind}: {len(lines[kind])} aborts ran of {len(entries)}")
@@ -1033,6 +1041,7 @@ def check_measure_end(gen_dir, run_dir):
         return [f"cannot read the run's log: {error}"]
     if len(lines) != len(plan):
         return [f"{len(lines)} aborts ran of {len(plan)}"]
+    errors += read_errors(lines, "measure")
     outcomes = []
     for k, (entry, line) in enumerate(zip(plan, lines)):
         where = f"abort at +{entry['offset']} read in w + {entry['read']}"
