@@ -211,6 +211,28 @@ push_abort_timing            QUEUE_STATUS, STATUS and QUEUE_OVERFLOW read at w t
                              after an abort, and aborts swept cycle by cycle across the end of
                              a measure (ABORTED up to some cycle, DONE with exact counters from
                              the next, never mixed)
+push_pop_timing              Aborts and pushes swept over cycles w' + 2 to w' + 48 of a RING_RD
+                             write that lets a waiting record go, so that the head of the queue
+                             is popped from before cycle w - 1 to after w + 2. A read of
+                             QUEUE_STATUS in cycle w + 1 of each point places the pop. The
+                             popped head keeps its validation result (DESC_ERROR) or ABORTED
+                             for a pop up to w + 1 and is FLUSHED after it, a push to a full
+                             queue is accepted only if the pop came before cycle w, and
+                             QUEUE_STATUS in cycle w and STATUS in cycle w + 1 show the state
+                             before the request
+abort_end_timing             Aborts swept cycle by cycle across the end of a scope on the ADC
+                             probe (two beats in one burst) and of an ADC histogram over one
+                             gate (four bursts), with the AXI4 handshakes logged. An abort that
+                             reaches the dispatcher before the last write response ends the
+                             command ABORTED, one after its record burst leaves it DONE, the
+                             outcome changes once, an aborted scope issues no later burst, and
+                             each record gives LENGTH and ADDRESS of what was written, with
+                             scope samples that match LENGTH
+abort_measure_end            Aborts swept across the cycle in which a measure reaches its bits,
+                             each with a read of CHECKED in cycle w + 2 (28 points) or w + 1 (13
+                             points near the end). A read that holds the bits asks for DONE with
+                             the model's counters, and one in cycle w + 2 that does not asks for
+                             ABORTED with CHECKED between the value read and the bits
 gear_end                     TR_GEAR reset value and mask, measures with gear_end 64, 4,000
                              and 0 exact against the model
 ============================ ===================================================================

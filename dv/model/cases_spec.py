@@ -9,6 +9,7 @@ import numpy as np
 
 import channel
 import checker
+import data
 import script as scr
 from bench import CUSTOM_TARGET, DRAIN_CYCLES, RECORD_TIMEOUT, Bench
 from cases import RESET_VALUES, check, expect_abort, expect_reset_registers, finish, test, user_pattern
@@ -471,6 +472,612 @@ def check_abort_sweep(gen_dir, run_dir):
         first_done = min(k for k, status in enumerate(statuses) if status == done)
         if first_done < last_aborted:
             errors.append("an abort ended a measure that an earlier abort line left DONE")
+    return errors
+
+
+# ---------------------------------------------------------------------------
+# Pushes and aborts against a pop
+# ---------------------------------------------------------------------------
+# A 64-slot ring reads full with RING_WR at zero and RING_RD at RING_FULL.
+RING_FULL = 0xFFC0
+POP_GAPS = tuple(range(2, 49))
+POP_SWEEPS = (
+    ("abort_measure", "abort", "measure", "QUEUE_STATUS", 1),
+    ("abort_invalid", "abort", "invalid", "QUEUE_STATUS", 1),
+    ("abort_measure_at_w", "abort", "measure", "QUEUE_STATUS", 0),
+    ("abort_status", "abort", "measure", "STATUS", 1),
+    ("push_full", "push", "measure", "QUEUE_STATUS", 1),
+)
+POP_CAUSE = 3
+
+
+def wr_rd_at(s, gap, address, value, read_address, offset, file):
+    s.add("wr_rd_at", scr.hex_word(gap), scr.hex_word(address_of(address)),
+          scr.hex_word(value, 32), scr.hex_word(address_of(read_address)), scr.hex_word(offset),
+          file)
+
+
+def pop_head(head, cookie):
+    if head == "invalid":
+        return scr.descriptor("measure", [7], cookie=cookie)
+    return scr.descriptor("measure", scr.measure_words("prbs7", "epr4", 0), cookie=cookie)
+
+
+def pop_point(s, sweep, gap, cookie):
+    """A record waits for ring space, the head of the queue waits behind it.
+
+    The RING_RD write at cycle r lets the record go, and the head is popped
+    a fixed number of cycles later. The abort or push is written at r + gap.
+    """
+    name, request, head, register, offset = sweep
+    count = 16 if request == "push" else 1
+    records = count + 3 if request == "push" else 3
+    written = count + 2 if request == "push" else 3
+
+    s.reset(2)
+    s.idle(2)
+    s.forget(scr.RING_BASE, 64 * scr.RECORD_BYTES)
+    s.record_ring(64)
+    s.wr("RING_RD", RING_FULL)
+
+    s.push(scr.descriptor(0, cookie=cookie))
+    s.idle(64)
+    s.rd("STATUS", 0x40, 0x40)
+    for k in range(count):
+        s.push(pop_head(head, cookie + 1 + k))
+    s.rd("QUEUE_STATUS", queue_level(count), QUEUE_MASK)
+
+    if request == "abort":
+        s.wr("QUEUE_WORD0", scr.descriptor("abort", cookie=cookie + 0x80)[0])
+    else:
+        s.wr("QUEUE_WORD0", pop_head(head, cookie + 0x40)[0])
+    wr_timed(s, "RING_RD", RING_FULL + 1)
+    wr_rd_at(s, gap, "QUEUE_WORD7", 0, register, offset, f"pop_{name}.txt")
+    if request == "push":
+        s.wr("QUEUE_WORD0", scr.descriptor("abort", cookie=cookie + 0x80)[0])
+        wr_rd_at(s, 60, "QUEUE_WORD7", 0, "IRQ_STATUS", 0, f"pop_{name}_irq.txt")
+
+    s.wr("RING_RD", 1)
+    s.ring(written, RECORD_TIMEOUT)
+    s.idle(400)
+    s.expect_head(0, 0, "DESC_ERROR", cookie, flags=1 << 8)
+    if request == "abort":
+        s.expect_head(2, "abort", "DONE", cookie + 0x80)
+    else:
+        s.expect_head(1, "measure", "ABORTED", cookie + 1)
+        for k in range(1, count):
+            s.expect_head(1 + k, "measure", "FLUSHED", cookie + 1 + k)
+    s.dump_memory(scr.RING_BASE, 64 * records, f"pop_{name}_{gap}.dump")
+
+
+@test
+def push_pop_timing(build_dir):
+    """Aborts and pushes swept cycle by cycle across the pop of the queue's head.
+
+    The pop follows a RING_RD write that frees the slot a record waits for.
+    A read of QUEUE_STATUS in cycle w + 1 of each sweep point shows whether
+    the head was popped by cycle w, and so places the pop in every point.
+    """
+    bench = Bench()
+    s = bench.script
+    s.timeout(4000000)
+    s.add("axi_b_delay", 0)
+    plan = []
+    for number, sweep in enumerate(POP_SWEEPS):
+        s.comment(f"sweep {sweep[0]}")
+        for gap in POP_GAPS:
+            pop_point(s, sweep, gap, 0x1000 * (number + 1))
+        plan.append({"name": sweep[0], "request": sweep[1], "head": sweep[2],
+                     "register": sweep[3], "offset": sweep[4], "gaps": list(POP_GAPS),
+                     "cookie": 0x1000 * (number + 1)})
+    with open(os.path.join(build_dir, "pop_plan.json"), "w") as handle:
+        json.dump(plan, handle)
+    open(os.path.join(build_dir, "check"), "w").close()
+    bench.notes["pop_gaps"] = f"{POP_GAPS[0]} to {POP_GAPS[-1]}"
+    return finish(bench, build_dir)
+
+
+def read_lines(path):
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip()]
+
+
+def read_errors(lines, name):
+    """Lines of wr_rd_at whose read was not answered OKAY."""
+    return [f"{name}: read of the write at cycle {line[1]} answered {line[4]}"
+            for line in lines if int(line[4]) != scr.OKAY]
+
+
+def record_words(image, number):
+    return image[64 * number:64 * (number + 1)]
+
+
+def judge_record(errors, where, record, opcode, status, cookie, number, cause=0):
+    if record is None or any(word is None for word in record):
+        errors.append(f"{where}: record {number} not written whole")
+        return
+    seen_status = (record[0] >> 8) & 0xFF
+    head = scr.OPCODE[opcode] | (checker.STATUS[status] << 8) | (cookie << 16)
+    if record[0] != head:
+        errors.append(f"{where}: record {number} head {record[0]:08x} ({seen_status}), "
+                      f"expected {head:08x} ({status})")
+    if record[1] & 0xF07 != cause << 8:
+        errors.append(f"{where}: record {number} FLAGS {record[1]:08x}, cause {cause} expected")
+    if record[2] & 0xFFFF != number:
+        errors.append(f"{where}: record {number} SEQUENCE {record[2]}")
+    if any(record[4:56]):
+        errors.append(f"{where}: record {number} has nonzero counters")
+
+
+def pop_cycle(errors, entry, lines, before):
+    """Gap at which the read in cycle w + 1 first shows the pop, from each point's read."""
+    popped = []
+    for gap, line in zip(entry["gaps"], lines):
+        value = int(line[3], 16) & QUEUE_MASK
+        if value not in (queue_level(before), queue_level(before - 1)):
+            errors.append(f"{entry['name']} gap {gap}: QUEUE_STATUS {value:03x}, expected "
+                          f"{queue_level(before):03x} or {queue_level(before - 1):03x}")
+        popped.append(value == queue_level(before - 1))
+    if True not in popped or not any(not p for p in popped):
+        errors.append(f"{entry['name']}: the sweep did not cross the pop")
+        return None
+    first = popped.index(True)
+    if not all(popped[first:]):
+        errors.append(f"{entry['name']}: the pop moves between sweep points")
+        return None
+    return entry["gaps"][first]
+
+
+@check("push_pop_timing")
+def check_pop_sweeps(gen_dir, run_dir):
+    """Each outcome against the cycle of the pop, placed by the reads of its sweep.
+
+    A pop in cycle w or w + 1 of an abort leaves the head to its validation
+    result (DESC_ERROR) or ABORTED, a later pop finds it FLUSHED. A push is
+    judged against the fill level before a pop in cycle w or w + 1.
+    """
+    errors = []
+    with open(os.path.join(gen_dir, "pop_plan.json")) as handle:
+        plan = json.load(handle)
+    reference = None
+    summary = []
+    for entry in plan:
+        name = entry["name"]
+        path = os.path.join(run_dir, f"pop_{name}.txt")
+        if not os.path.exists(path):
+            errors.append(f"{name}: no reads in {path}")
+            continue
+        lines = read_lines(path)
+        errors += read_errors(lines, name)
+        if len(lines) != len(entry["gaps"]):
+            errors.append(f"{name}: {len(lines)} points ran of {len(entry['gaps'])}")
+            continue
+        before = 16 if entry["request"] == "push" else 1
+
+        # Pop cycle from the gap, w' being the RING_RD write
+        if entry["register"] == "QUEUE_STATUS" and entry["offset"] == 1:
+            pop_gap = pop_cycle(errors, entry, lines, before)
+            if pop_gap is None:
+                continue
+            if entry["request"] == "abort" and entry["head"] == "measure":
+                reference = pop_gap
+        elif reference is None:
+            errors.append(f"{name}: no pop cycle from an earlier sweep")
+            continue
+        else:
+            pop_gap = reference
+        summary.append(f"{name} pop at w' + {pop_gap}")
+
+        irq_lines = []
+        if entry["request"] == "push":
+            irq_path = os.path.join(run_dir, f"pop_{name}_irq.txt")
+            irq_lines = read_lines(irq_path) if os.path.exists(irq_path) else []
+            if len(irq_lines) != len(entry["gaps"]):
+                errors.append(f"{name}: {len(irq_lines)} IRQ_STATUS reads")
+                irq_lines = []
+
+        armed = []
+        for k, (gap, line) in enumerate(zip(entry["gaps"], lines)):
+            where = f"{name} gap {gap} (pop in w + {pop_gap - gap})"
+            response = int(line[2])
+            value = int(line[3], 16)
+            image_path = os.path.join(run_dir, f"pop_{name}_{gap}.dump")
+            if not os.path.exists(image_path):
+                errors.append(f"{where}: no record dump")
+                continue
+            image = scr.read_image(image_path)
+            cookie = entry["cookie"]
+
+            # Reads in cycle w or w + 1 show the state before the request
+            if entry["register"] == "QUEUE_STATUS" and entry["offset"] == 0:
+                popped = (value & QUEUE_MASK) == queue_level(before - 1)
+                if (value & QUEUE_MASK) not in (queue_level(before), queue_level(before - 1)):
+                    errors.append(f"{where}: QUEUE_STATUS {value & QUEUE_MASK:03x} in cycle w")
+                elif popped != (gap >= pop_gap + 1):
+                    errors.append(f"{where}: QUEUE_STATUS {value & QUEUE_MASK:03x} in cycle w")
+            if entry["register"] == "STATUS":
+                if value & 0x9E:
+                    errors.append(f"{where}: STATUS {value:02x} in cycle w + 1")
+                if value & 0x1 and gap < pop_gap:
+                    errors.append(f"{where}: PRIMARY_BUSY in cycle w + 1 before the pop")
+                armed.append(bool(value & 0x1))
+
+            if entry["request"] == "abort":
+                if response != scr.OKAY:
+                    errors.append(f"{where}: abort answered {response}")
+                kept = pop_gap - gap <= 1
+                if not kept:
+                    status, cause = "FLUSHED", 0
+                elif entry["head"] == "invalid":
+                    status, cause = "DESC_ERROR", POP_CAUSE
+                else:
+                    status, cause = "ABORTED", 0
+                judge_record(errors, where, record_words(image, 1), "measure", status,
+                             cookie + 1, 1, cause)
+            else:
+                accepted = pop_gap - gap <= -1
+                if response != (scr.OKAY if accepted else scr.SLVERR):
+                    errors.append(f"{where}: push answered {response}, "
+                                  f"{'OKAY' if accepted else 'SLVERR'} expected")
+                if irq_lines:
+                    overflow = bool(int(irq_lines[k][3], 16) & 0x2)
+                    if overflow == accepted:
+                        errors.append(f"{where}: QUEUE_OVERFLOW {int(overflow)}")
+                last = 17
+                if accepted:
+                    judge_record(errors, where, record_words(image, 17), "measure", "FLUSHED",
+                                 cookie + 0x40, 17)
+                    last = 18
+                judge_record(errors, where, record_words(image, last), "abort", "DONE",
+                             cookie + 0x80, last)
+                if not accepted and any(word is not None for word in record_words(image, 18)):
+                    errors.append(f"{where}: a record after the abort's own")
+        if armed:
+            if True in armed:
+                first = armed.index(True)
+                if not all(armed[first:]):
+                    errors.append(f"{name}: PRIMARY_BUSY not monotonic over the sweep")
+                summary.append(f"{name} PRIMARY_BUSY from w' + {entry['gaps'][first]}")
+            else:
+                errors.append(f"{name}: PRIMARY_BUSY never seen in cycle w + 1")
+    print("check_case: " + ", ".join(summary))
+    return errors
+
+
+# ---------------------------------------------------------------------------
+# Aborts against the end of a scope or a histogram
+# ---------------------------------------------------------------------------
+HISTO_BASE = 0x22_0000_0000
+END_LEAD = 40
+END_SWEEPS = {
+    # kind: client, base, window, region size, bytes written, gaps
+    "scope": (CAPTURE_CLIENT, CAPTURE_BASE, 0x10000, 0x100, 32, tuple(range(2, 101))),
+    "histo": (data.HISTO_CLIENT, HISTO_BASE, 0x20000, 0x400, data.HISTO_BYTES,
+              tuple(range(2, 241))),
+}
+END_BUSY = {"scope": 0x2, "histo": 0x8}
+
+
+def end_point(s, kind, info, gap, region, cookie):
+    """Abort at x + gap, x a timed write a fixed number of cycles before the gate edge."""
+    size = END_SWEEPS[kind][3]
+    if kind == "scope":
+        s.push(data.scope_descriptor("adc", "rise", 8, 8, offset=region, length=size,
+                                     cookie=cookie))
+        edge = info.rise_cycle
+    else:
+        s.push(data.histo_descriptor("adc", 1, offset=region, length=size, cookie=cookie))
+        edge = info.fall_cycle
+    s.wr("QUEUE_WORD0", scr.descriptor("abort", cookie=cookie + 0x800)[0])
+    s.wait_line(edge - END_LEAD)
+    wr_timed(s, "IRQ_ENABLE", 0)
+    wr_rd_at(s, gap, "QUEUE_WORD7", 0, "STATUS", 1, f"end_{kind}.txt")
+
+
+@test
+def abort_end_timing(build_dir):
+    """Aborts swept cycle by cycle across the end of a scope and of a histogram.
+
+    A scope on the ADC probe triggers on a gate rise and drains two beats in
+    one burst. A histogram of the ADC over one gate writes its bins in four
+    bursts after the gate falls. The last write response is the last event
+    either waits for. The AXI4 handshakes are logged, so the check places
+    every abort against that response and against the command's record burst.
+    """
+    bench = Bench()
+    s = bench.script
+    infos = {kind: [bench.gate("prbs7", samples=600, gap_cycles=700) for _ in sweep[5]]
+             for kind, sweep in END_SWEEPS.items()}
+    s.timeout(infos["histo"][-1].fall_cycle + 200000)
+    s.record_ring(64)
+    for client, base, window, _, _, _ in END_SWEEPS.values():
+        data.window_writes(s, client, base, window)
+    s.add("axi_b_delay", 0)
+    s.add("bus_log", "end_bus.txt")
+    s.play()
+    plan = []
+    number = 0
+    previous = None
+    for kind, (_, base, window, size, _, gaps) in END_SWEEPS.items():
+        s.comment(f"aborts across the end of a {kind}")
+        for k, (gap, info) in enumerate(zip(gaps, infos[kind])):
+            cookie = (0x1000 if kind == "scope" else 0x2000) + k
+            region = (k % (window // size)) * size
+            if previous is not None:
+                s.wait_line(previous.fall_cycle + 100)
+            end_point(s, kind, info, gap, region, cookie)
+            s.ring(number + 2, RECORD_TIMEOUT)
+            s.expect_head(number + 1, "abort", "DONE", cookie + 0x800)
+            s.dump_memory(scr.RING_BASE + (number % 64) * scr.RECORD_BYTES, 64,
+                          f"end_{kind}_{gap}.dump")
+            s.wr("RING_RD", number + 2)
+            plan.append({"kind": kind, "gap": gap, "cookie": cookie, "record": number,
+                         "region": base + region,
+                         "samples": channel.LANES * (info.fall_cycle - info.rise_cycle)})
+            number += 2
+            previous = info
+    s.add("bus_log_stop")
+    s.wait_play()
+    with open(os.path.join(build_dir, "end_plan.json"), "w") as handle:
+        json.dump(plan, handle)
+    open(os.path.join(build_dir, "check"), "w").close()
+    for kind, sweep in END_SWEEPS.items():
+        bench.notes[f"{kind}_gaps"] = f"{sweep[5][0]} to {sweep[5][-1]}"
+    return finish(bench, build_dir)
+
+
+def bus_bursts(path):
+    """Bursts of a handshake log as [AW cycle, address, beats, B cycle]."""
+    bursts = []
+    responses = 0
+    for fields in read_lines(path):
+        if fields[0] == "aw":
+            bursts.append([int(fields[1]), int(fields[3], 16), int(fields[4]), None])
+        elif fields[0] == "b":
+            if responses >= len(bursts):
+                raise ValueError(f"B at cycle {fields[1]} before its AW")
+            bursts[responses][3] = int(fields[1])
+            responses += 1
+    return bursts
+
+
+def judge_end(errors, kind, entry, where, record, edge, write, bursts, record_issue):
+    status = (record[0] >> 8) & 0xFF
+    opcode = scr.OPCODE[kind]
+    full = END_SWEEPS[kind][4]
+    written = 16 * sum(burst[2] for burst in bursts)
+    address = record[56] | ((record[57] & 0xFF) << 32)
+    if record[0] & 0xFFFF00FF != (entry["cookie"] << 16) | opcode:
+        errors.append(f"{where}: record head {record[0]:08x}")
+    if record[1] & 0xF07 or any(record[3:56]):
+        errors.append(f"{where}: record FLAGS or counters nonzero")
+    if bursts and record_issue is not None and record_issue <= max(b[3] for b in bursts):
+        errors.append(f"{where}: record issued in cycle w {record_issue - write:+d}, before "
+                      f"the last data response")
+    if record[58] != written or (written and address != entry["region"]):
+        errors.append(f"{where}: record LENGTH {record[58]} ADDRESS {address:x}, "
+                      f"{written} bytes written from {entry['region']:x}")
+    if kind == "scope" and 2 * (record[59] + record[60]) != record[58]:
+        errors.append(f"{where}: record gives {record[59]} + {record[60]} samples written "
+                      f"and LENGTH {record[58]}")
+
+    if status == checker.STATUS["DONE"]:
+        if written != full:
+            errors.append(f"{where}: DONE with {written} bytes written")
+        elif edge <= -2:
+            errors.append(f"{where}: DONE, but the abort reached the dispatcher in "
+                          f"cycle w + 1 = b {edge + 1:+d}, before the last write response")
+        if kind == "scope":
+            results = [8, 8, 0, 0, 0]
+        else:
+            results = [entry["samples"], 0, 1, 0, 0]
+        if record[59:64] != results:
+            errors.append(f"{where}: DONE record results {record[59:64]}, expected {results}")
+    elif status == checker.STATUS["ABORTED"]:
+        if record_issue is not None and record_issue <= write + 1:
+            errors.append(f"{where}: ABORTED, but its record was issued in cycle "
+                          f"w {record_issue - write:+d}")
+        late = [b[0] - write for b in bursts if b[0] >= write + 2]
+        if kind == "scope" and late:
+            errors.append(f"{where}: ABORTED, and a data burst was issued in cycle w +{late[0]}")
+    else:
+        errors.append(f"{where}: status {status}")
+    return status
+
+
+@check("abort_end_timing")
+def check_end_sweeps(gen_dir, run_dir):
+    """Outcome of each abort against the command's last write response.
+
+    An abort that reaches the dispatcher (cycle w + 1) before that response
+    must end the command ABORTED, and one after the command's record was
+    issued leaves it DONE. Between the two the outcome must change once.
+    """
+    errors = []
+    with open(os.path.join(gen_dir, "end_plan.json")) as handle:
+        plan = json.load(handle)
+    try:
+        bursts = bus_bursts(os.path.join(run_dir, "end_bus.txt"))
+        lines = {kind: read_lines(os.path.join(run_dir, f"end_{kind}.txt"))
+                 for kind in END_SWEEPS}
+    except (OSError, ValueError) as error:
+        return [f"cannot read the run's logs: {error}"]
+
+    for kind, sweep in END_SWEEPS.items():
+        errors += read_errors(lines[kind], kind)
+        entries = [entry for entry in plan if entry["kind"] == kind]
+        if len(lines[kind]) != len(entries):
+            errors.append(f"{kind}: {len(lines[kind])} aborts ran of {len(entries)}")
+            continue
+
+        # Last write response of a complete command, from the start write x
+        points = []
+        offsets = set()
+        starts = [int(line[1]) - entry["gap"] for entry, line in zip(entries, lines[kind])]
+        for k, (entry, line) in enumerate(zip(entries, lines[kind])):
+            write = int(line[1])
+            start = starts[k]
+            stop = starts[k + 1] if k + 1 < len(starts) else float("inf")
+            own = [b for b in bursts if entry["region"] <= b[1] < entry["region"] + sweep[3]
+                   and start < b[0] < stop]
+            slot = scr.RING_BASE + (entry["record"] % 64) * scr.RECORD_BYTES
+            records = [b for b in bursts if b[1] == slot and start < b[0] < stop]
+            points.append((entry, write, start, int(line[3], 16), own, records))
+            if 16 * sum(b[2] for b in own) == sweep[4] and all(b[3] for b in own):
+                offsets.add(max(b[3] for b in own) - start)
+        if len(offsets) != 1:
+            errors.append(f"{kind}: last write response at x + {sorted(offsets)}, not one offset")
+            continue
+        response = offsets.pop()
+
+        outcomes = []
+        for entry, write, start, status_read, own, records in points:
+            edge = write - (start + response)
+            where = f"{kind} abort at gap {entry['gap']} (w = b {edge:+d})"
+            image = scr.read_image(os.path.join(run_dir, f"end_{kind}_{entry['gap']}.dump"))
+            if any(word is None for word in image):
+                errors.append(f"{where}: record not written whole")
+                continue
+            if not records:
+                errors.append(f"{where}: no record burst")
+            status = judge_end(errors, kind, entry, where, image, edge, write, own,
+                               records[0][0] if records else None)
+
+            # STATUS in cycle w + 1 is the state before the abort
+            if edge <= -2 and not status_read & END_BUSY[kind]:
+                errors.append(f"{where}: busy bit clear in cycle w + 1")
+            if status_read & 0x8F & ~END_BUSY[kind]:
+                errors.append(f"{where}: STATUS {status_read:02x} in cycle w + 1")
+            outcomes.append((edge, status))
+
+        statuses = [status for _, status in outcomes]
+        done = checker.STATUS["DONE"]
+        if done not in statuses or checker.STATUS["ABORTED"] not in statuses:
+            errors.append(f"{kind}: the sweep did not cross the end")
+            continue
+        first = statuses.index(done)
+        if any(status != done for status in statuses[first:]):
+            errors.append(f"{kind}: an abort ended a command that an earlier abort left DONE")
+        print(f"check_case: {kind} write response at x + {response}, ABORTED up to "
+              f"w = b {outcomes[first - 1][0]:+d}, DONE from w = b {outcomes[first][0]:+d}")
+    return errors
+
+
+# ---------------------------------------------------------------------------
+# Aborts against the end of a measure
+# ---------------------------------------------------------------------------
+MEASURE_LEAD = 10
+MEASURE_CLOSE = tuple(range(286, 299))
+
+
+@test
+def abort_measure_end(build_dir):
+    """Aborts swept across the cycle in which a measure reaches its bits.
+
+    Every abort of the first sweep comes with a read of CHECKED in cycle
+    w + 2, which counts the increments up to cycle w + 1. The measure must
+    end DONE exactly when that read has reached its bits. A second sweep
+    near the end reads CHECKED in cycle w + 1, where bits reached means DONE.
+    """
+    bench = Bench()
+    s = bench.script
+    points = [(offset, 2) for offset in sorted(SWEEP_COARSE + SWEEP_FINE)]
+    points += [(offset, 1) for offset in MEASURE_CLOSE]
+    infos = [bench.gate("prbs7", samples=4300, gap_cycles=1200) for _ in points]
+    times = bench.track.bit_times()
+    s.timeout(infos[-1].fall_cycle + 200000)
+    s.record_ring(64)
+    values = bench.channel_registers()
+    values.update(bench.checker_registers())
+    s.setup(values)
+    s.wr("CONTROL", 1)
+    s.play()
+    plan = []
+    checked_low = scr.REG["COUNTER0"] + 8 * checker.COUNTER["CHECKED"]
+    for k, ((offset, read), info) in enumerate(zip(points, infos)):
+        checked = bench.checked_per_gate("prbs7", "epr4", [info])[0]
+        bits = checked // 2
+        model = bench.measure_model("prbs7", "epr4", bits, [info])
+        probe = checker.Measure(bench.setup, "prbs7", "epr4", 0)
+        probe.gate(bench.detected(info))
+        first_checked = info.data_bit + (probe.counter("BITS") - checked)
+        end_line = int(times[first_checked + bits - 1] // channel.LANES)
+        cookie = 0x300 + k
+        if k:
+            s.wait_line(infos[k - 1].fall_cycle + DRAIN_CYCLES // 3)
+        bench.push_measure("prbs7", "epr4", bits, cookie=cookie, commit=k == 0)
+        s.wr("QUEUE_WORD0", scr.descriptor("abort", cookie=0x380 + k)[0])
+        s.wait_line(end_line + offset - MEASURE_LEAD)
+        wr_timed(s, "IRQ_ENABLE", 0)
+        wr_rd_at(s, MEASURE_LEAD, "QUEUE_WORD7", 0, checked_low, read, "measure_end.txt")
+        s.ring(2 * k + 2, RECORD_TIMEOUT)
+        s.expect_head(2 * k + 1, "abort", "DONE", 0x380 + k)
+        s.dump_memory(scr.RING_BASE + (2 * k % 64) * scr.RECORD_BYTES, 64,
+                      f"measure_end_{k}.dump")
+        s.wr("RING_RD", 2 * k + 2)
+        plan.append({"offset": offset, "read": read, "bits": bits, "cookie": cookie,
+                     "counters": [int(c) for c in model.counters]})
+    s.wait_play()
+    with open(os.path.join(build_dir, "measure_plan.json"), "w") as handle:
+        json.dump(plan, handle)
+    open(os.path.join(build_dir, "check"), "w").close()
+    bench.notes["measure_points"] = len(points)
+    return finish(bench, build_dir)
+
+
+@check("abort_measure_end")
+def check_measure_end(gen_dir, run_dir):
+    """DONE with the model's counters where CHECKED read in w + 2 holds the bits.
+
+    A read in cycle w + 1 that holds the bits also asks for DONE, and one
+    that does not leaves the outcome open.
+    """
+    errors = []
+    with open(os.path.join(gen_dir, "measure_plan.json")) as handle:
+        plan = json.load(handle)
+    try:
+        lines = read_lines(os.path.join(run_dir, "measure_end.txt"))
+    except OSError as error:
+        return [f"cannot read the run's log: {error}"]
+    if len(lines) != len(plan):
+        return [f"{len(lines)} aborts ran of {len(plan)}"]
+    errors += read_errors(lines, "measure")
+    outcomes = []
+    for k, (entry, line) in enumerate(zip(plan, lines)):
+        where = f"abort at +{entry['offset']} read in w + {entry['read']}"
+        seen = int(line[3], 16)
+        image = scr.read_image(os.path.join(run_dir, f"measure_end_{k}.dump"))
+        if any(word is None for word in image):
+            errors.append(f"{where}: record not written whole")
+            continue
+        status = (image[0] >> 8) & 0xFF
+        counters = [image[4 + 2 * i] | ((image[5 + 2 * i] & 0xFFFF) << 32)
+                    for i in range(checker.COUNTERS)]
+        checked = counters[checker.COUNTER["CHECKED"]]
+        if image[0] & 0xFFFF00FF != (entry["cookie"] << 16) | scr.OPCODE["measure"]:
+            errors.append(f"{where}: record head {image[0]:08x}")
+        if seen > entry["bits"]:
+            errors.append(f"{where}: CHECKED {seen}, above bits {entry['bits']}")
+        elif seen == entry["bits"]:
+            if status != checker.STATUS["DONE"]:
+                errors.append(f"{where}: status {status}, but CHECKED reached bits "
+                              f"{entry['bits']} by cycle w + {entry['read'] - 1}")
+            for i, name in enumerate(checker.COUNTER_NAMES):
+                if name != "MSE" and counters[i] != entry["counters"][i]:
+                    errors.append(f"{where}: DONE with {name} {counters[i]}, "
+                                  f"model {entry['counters'][i]}")
+        elif entry["read"] == 2:
+            if status != checker.STATUS["ABORTED"]:
+                errors.append(f"{where}: status {status}, but CHECKED was {seen} of "
+                              f"{entry['bits']}")
+            if not seen <= checked <= entry["bits"]:
+                errors.append(f"{where}: ABORTED with CHECKED {checked}, {seen} read")
+        outcomes.append(f"+{entry['offset']}/{entry['read']}:{status}:{entry['bits'] - seen}")
+    print("check_case: offset/read cycle, status and bits missing at the read "
+          + " ".join(outcomes))
+    statuses = [outcome.split(":")[1] for outcome in outcomes]
+    if "0" not in statuses or "1" not in statuses:
+        errors.append("the sweep did not cross the end of the measure")
     return errors
 
 
