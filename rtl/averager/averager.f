@@ -1,5 +1,6 @@
 rtl/averager/wgx_avg_gain_pkg.sv
 rtl/averager/wgx_avg_pkg.sv
+rtl/averager/wgx_avg_pass.sv
 rtl/averager/wgx_avg_xbar.sv
 rtl/averager/wgx_avg_banks.sv
 rtl/averager/wgx_avg_pattern.sv

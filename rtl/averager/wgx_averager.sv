@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// wgx_averager.sv  Average command: passes, correlation, results and output
+// wgx_averager.sv  Average command: input stage, command state, response
 // ---------------------------------------------------------------------------
 
 module wgx_averager
@@ -21,13 +21,7 @@ module wgx_averager
     input  dma_rsp_t         i_dma_rsp
 );
 
-  localparam int LIMIT_W = 8;
   localparam int FLAG_NO_PEAK = 3;
-  localparam int GATES_W = 32;
-  localparam int COUNTS = 2 ** COUNT_W;
-  localparam logic [PERIOD_W-1:0] PERIOD_PRBS7 = PERIOD_W'(127);
-  localparam logic [PERIOD_W-1:0] PERIOD_PRBS9 = PERIOD_W'(511);
-  localparam logic [PERIOD_W-1:0] PERIOD_PRBS11 = PERIOD_W'(2047);
   localparam int GAIN_INDEX_W = $clog2(GAIN_BINS);
   localparam int GAIN_TOP_LSB = GAIN_BIN_LSB + GAIN_INDEX_W;
 
@@ -43,58 +37,20 @@ module wgx_averager
     S_FINISH
   } state_e;
 
-  // Input block with its lane summary and gate context
-  typedef struct packed {
-    logic                  valid;
-    logic                  first;
-    logic                  last;
-    logic [1:0]            pass;
-    logic [COUNT_W-1:0]    data_count;
-    logic [LANE_IDX_W-1:0] data_first;
-    logic                  found;
-    logic                  average;
-    logic                  cmd_first;
-    logic [USER_LEN_W-1:0] user_len;
-    logic [LIMIT_W-1:0]    sync_fail;
-    logic [LIMIT_W-1:0]    no_progress;
-    logic [GAIN_W-1:0]     gain;
-    tsamp_t [LANES-1:0]    offs;
-  } in_t;
-
-  state_e                   state_r;
-  in_t                      in_nxt;
-  in_t                      in_r;
+  state_e                     state_r;
+  avg_block_t                 in_nxt;
+  avg_block_t                 in_r;
 
   // Command
-  pattern_e                 pattern_r;
-  logic     [PERIODS_W-1:0] periods_r;
-  logic     [PERIODS_W-1:0] periods_last_r;
-  logic     [          2:0] phases_r;
-  logic     [          1:0] phase_shift_r;
-  logic     [         31:0] offset_r;
-  logic     [         31:0] length_r;
-  logic     [ PERIOD_W-1:0] period_r;
-  logic     [  LIMIT_W-1:0] sync_limit_r;
-  logic     [  LIMIT_W-1:0] progress_limit_r;
-  logic     [   GAIN_W-1:0] gain_r;
-  status_e                  status_r;
-  logic                     abort;
-
-  // Pass control
-  logic                     started_r;
-  logic                     ours_r;
-  logic     [   PASS_W-1:0] pass_r;
-  logic     [          1:0] quarter_r;
-  logic     [PERIODS_W-1:0] periods_done_r;
-  logic     [    POS_W-1:0] due_r;
-  logic     [ PERIOD_W-1:0] room_r;
-  logic     [    POS_W-1:0] dist_r;
-  logic                     engaged_r;
-  logic     [  GATES_W-1:0] gates_r;
-  logic                     gate_found_r;
-  logic                     gate_added_r;
-  logic     [  LIMIT_W-1:0] sync_run_r;
-  logic     [  LIMIT_W-1:0] progress_run_r;
+  pattern_e                   pattern_r;
+  logic       [PERIODS_W-1:0] periods_r;
+  logic       [PERIODS_W-1:0] periods_last_r;
+  logic       [          2:0] phases_r;
+  logic       [          1:0] phase_shift_r;
+  logic       [         31:0] offset_r;
+  logic       [         31:0] length_r;
+  status_e                    status_r;
+  logic                       abort;
 
   // -------------------------------------------------------------------------
   // Input stage
@@ -140,236 +96,61 @@ module wgx_averager
   // -------------------------------------------------------------------------
   // Pass control
   // -------------------------------------------------------------------------
+  logic                      arm;
   logic                      accumulating;
-  logic                      gate_ours;
-  logic                      active;
-  logic                      first_gate;
-  logic       [PERIOD_W-1:0] period_now;
-  logic       [   POS_W-1:0] dist_now;
-  logic                      tag_ok;
+  logic       [PERIOD_W-1:0] period;
+  logic       [  GAIN_W-1:0] gain;
+  logic       [ GATES_W-1:0] gates;
   logic                      take;
-  logic       [ COUNT_W-1:0] avail;
-  logic                      last_period;
-  logic       [ COUNT_W-1:0] add_count;
-  logic       [ COUNT_W-1:0] before_count;
-  logic                      wrap;
-  logic                      pass_end;
   logic                      all_passes;
-  logic       [ COUNT_W-1:0] extra;
-  logic       [  PERIOD_W:0] dist_less;
-  logic       [   POS_W-1:0] dist_after;
-  logic                      found_now;
-  logic                      added_now;
-  logic       [ LIMIT_W-1:0] sync_run_nxt;
-  logic       [ LIMIT_W-1:0] progress_run_nxt;
   logic                      sync_fail;
   logic                      progress_fail;
-  logic                      push_nxt;
-  avg_entry_t                entry_nxt;
-  logic                      push_r;
-  avg_entry_t                entry_r;
+  logic                      push;
+  avg_entry_t                entry;
 
+  assign arm          = (state_r == S_IDLE) && i_cmd.arm;
   assign accumulating = (state_r == S_ACCUM);
-  assign first_gate   = in_r.first && in_r.average && in_r.cmd_first && !started_r;
-  assign gate_ours    = in_r.first ? (in_r.average && (in_r.cmd_first || started_r)) : ours_r;
-  assign active       = in_r.valid && accumulating && gate_ours;
 
-  always_comb begin
-    case (pattern_r)
-      PAT_PRBS7:  period_now = PERIOD_PRBS7;
-      PAT_PRBS9:  period_now = PERIOD_PRBS9;
-      PAT_PRBS11: period_now = PERIOD_PRBS11;
-      default:    period_now = PERIOD_W'(in_r.user_len);
-    endcase
-  end
-
-  // Distance from the first data lane to the position due
-  always_comb begin
-    if (engaged_r) begin
-      dist_now = '0;
-    end else if (in_r.first) begin
-      dist_now = due_r;
-    end else begin
-      dist_now = dist_r;
-    end
-  end
-
-  assign tag_ok = (in_r.pass == quarter_r);
-  assign take = active && tag_ok && (dist_now < POS_W'(in_r.data_count));
-  assign avail = in_r.data_count - COUNT_W'(dist_now);
-  assign last_period = (periods_done_r == periods_last_r);
-  assign add_count = (last_period && room_r < PERIOD_W'(avail)) ? COUNT_W'(room_r) : avail;
-  assign wrap = (PERIOD_W'(add_count) >= room_r);
-  assign before_count = wrap ? COUNT_W'(room_r) : add_count;
-  assign pass_end = take && last_period && wrap;
-  assign all_passes = pass_end && ({1'b0, pass_r} == phases_r - 3'd1);
-  assign extra = avail - add_count;
-
-  // Next room and position for every count of lanes added, formed from
-  // registers alone and selected late. The tables cover every value of a
-  // count, and the entries past LANES repeat the last one, so that no read
-  // passes the end.
-  logic [COUNTS-1:0][PERIOD_W-1:0] room_less;
-  logic [COUNTS-1:0][PERIOD_W-1:0] room_wrap;
-  logic [COUNTS-1:0][   POS_W-1:0] due_plus;
-
-  always_comb begin
-    logic [COUNT_W-1:0] added;
-    for (int k = 0; k < COUNTS; k++) begin
-      added        = (k > LANES) ? COUNT_W'(LANES) : COUNT_W'(k);
-      room_less[k] = room_r - PERIOD_W'(added);
-      room_wrap[k] = period_r + room_r - PERIOD_W'(added);
-      due_plus[k]  = due_r + POS_W'(added);
-    end
-  end
-
-  // Position of the next data lane against the one due, modulo P
-  assign dist_less = {1'b0, PERIOD_W'(dist_now)} - (PERIOD_W + 1)'(in_r.data_count);
-  assign dist_after = dist_less[PERIOD_W] ? POS_W'(dist_less[PERIOD_W-1:0] + period_r) :
-                                            POS_W'(dist_less);
-
-  always_comb begin
-    entry_nxt          = '0;
-    entry_nxt.phase    = pass_r;
-    entry_nxt.start    = due_r;
-    entry_nxt.first    = in_r.data_first + LANE_IDX_W'(dist_now);
-    entry_nxt.n_before = before_count;
-    entry_nxt.n_after  = add_count - before_count;
-    entry_nxt.offs     = in_r.offs;
-    push_nxt           = take;
-  end
-
-  // Gate outcome
-  assign found_now = (gate_found_r && !in_r.first) || in_r.found;
-  assign added_now = (gate_added_r && !in_r.first) || take;
-  assign sync_run_nxt = found_now ? '0 : (sync_run_r == '1) ? sync_run_r : sync_run_r + 1'b1;
-  assign progress_run_nxt = added_now ? '0 :
-                            (progress_run_r == '1) ? progress_run_r : progress_run_r + 1'b1;
-  assign sync_fail = active && in_r.last && !all_passes && (sync_limit_r != '0) &&
-                     (sync_run_nxt >= sync_limit_r);
-  assign progress_fail = active && in_r.last && !all_passes && (progress_limit_r != '0) &&
-                         (progress_run_nxt >= progress_limit_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r        <= 1'b0;
-      ours_r           <= 1'b0;
-      pass_r           <= '0;
-      quarter_r        <= '0;
-      periods_done_r   <= '0;
-      due_r            <= '0;
-      room_r           <= '0;
-      dist_r           <= '0;
-      engaged_r        <= 1'b0;
-      gates_r          <= '0;
-      gate_found_r     <= 1'b0;
-      gate_added_r     <= 1'b0;
-      sync_run_r       <= '0;
-      progress_run_r   <= '0;
-      period_r         <= '0;
-      sync_limit_r     <= '0;
-      progress_limit_r <= '0;
-      gain_r           <= '0;
-      push_r           <= 1'b0;
-      entry_r          <= '0;
-    end else begin
-      push_r  <= push_nxt;
-      entry_r <= entry_nxt;
-
-      if (state_r == S_IDLE && i_cmd.arm) begin
-        started_r      <= 1'b0;
-        ours_r         <= 1'b0;
-        pass_r         <= '0;
-        quarter_r      <= '0;
-        periods_done_r <= '0;
-        due_r          <= '0;
-        dist_r         <= '0;
-        engaged_r      <= 1'b0;
-        gates_r        <= '0;
-        sync_run_r     <= '0;
-        progress_run_r <= '0;
-      end
-
-      // context of the command's first gate
-      if (accumulating && in_r.valid && first_gate) begin
-        period_r         <= period_now;
-        room_r           <= period_now;
-        sync_limit_r     <= in_r.sync_fail;
-        progress_limit_r <= in_r.no_progress;
-        gain_r           <= in_r.gain;
-        started_r        <= 1'b1;
-      end
-
-      if (accumulating && in_r.valid && in_r.first) begin
-        ours_r <= gate_ours;
-        if (gate_ours) begin
-          gates_r <= gates_r + 1'b1;
-        end
-      end
-
-      if (active) begin
-        gate_found_r <= found_now;
-        gate_added_r <= added_now;
-
-        if (take) begin
-          engaged_r <= !in_r.last;
-          dist_r    <= '0;
-          if (wrap) begin
-            due_r          <= POS_W'(add_count - COUNT_W'(room_r));
-            room_r         <= room_wrap[add_count];
-            periods_done_r <= periods_done_r + 1'b1;
-          end else begin
-            due_r  <= due_plus[add_count];
-            room_r <= room_less[add_count];
-          end
-          if (pass_end) begin
-            engaged_r      <= 1'b0;
-            pass_r         <= pass_r + 1'b1;
-            periods_done_r <= '0;
-            due_r          <= '0;
-            room_r         <= period_r;
-            dist_r         <= (extra == '0) ? '0 : POS_W'(room_wrap[avail]);
-            if (!all_passes) begin
-              quarter_r <= quarter_r + (2'd1 << (2'd2 - phase_shift_r));
-            end
-          end
-        end else begin
-          engaged_r <= 1'b0;
-          dist_r    <= dist_after;
-        end
-
-        if (in_r.last) begin
-          engaged_r      <= 1'b0;
-          sync_run_r     <= sync_run_nxt;
-          progress_run_r <= progress_run_nxt;
-        end
-      end
-    end
-  end
-
-  assign o_quarter = quarter_r;
+  wgx_avg_pass u_pass (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_arm          (arm),
+      .i_accumulating (accumulating),
+      .i_pattern      (pattern_r),
+      .i_periods_last (periods_last_r),
+      .i_phases       (phases_r),
+      .i_shift        (phase_shift_r),
+      .i_block        (in_r),
+      .o_period       (period),
+      .o_gain         (gain),
+      .o_quarter      (o_quarter),
+      .o_gates        (gates),
+      .o_take         (take),
+      .o_all_passes   (all_passes),
+      .o_sync_fail    (sync_fail),
+      .o_progress_fail(progress_fail),
+      .o_push         (push),
+      .o_entry        (entry)
+  );
 
   // -------------------------------------------------------------------------
   // Accumulator banks
   // -------------------------------------------------------------------------
   logic              banks_idle;
-  logic              banks_clear;
   logic              banks_clearing;
   logic              rd_valid;
   logic [PASS_W-1:0] rd_phase;
   logic [ POS_W-1:0] rd_pos;
   logic [ ACC_W-1:0] rd_data;
 
-  assign banks_clear = (state_r == S_IDLE) && i_cmd.arm;
-
   wgx_avg_banks u_banks (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_period_low(period_r[BANK_W-1:0]),
-      .i_push      (push_r),
-      .i_entry     (entry_r),
+      .i_period_low(period[BANK_W-1:0]),
+      .i_push      (push),
+      .i_entry     (entry),
       .o_idle      (banks_idle),
-      .i_clear     (banks_clear),
+      .i_clear     (arm),
       .o_clearing  (banks_clearing),
       .i_rd_valid  (rd_valid),
       .i_rd_phase  (rd_phase),
@@ -390,7 +171,7 @@ module wgx_averager
       .i_rst_n     (i_rst_n),
       .i_start     (pattern_start),
       .i_pattern   (pattern_r),
-      .i_period    (period_r),
+      .i_period    (period),
       .i_ready     (pattern_ready),
       .o_valid     (pattern_valid),
       .o_bit       (pattern_bit),
@@ -470,10 +251,10 @@ module wgx_averager
       .i_rst_n     (i_rst_n),
       .i_start     (corr_start),
       .i_abort     (abort),
-      .i_period    (period_r),
+      .i_period    (period),
       .i_phases    (phases_r),
       .i_shift     (phase_shift_r),
-      .i_gain      (gain_r),
+      .i_gain      (gain),
       .o_done      (corr_done),
       .o_pat_start (pattern_start),
       .o_pat_ready (pattern_ready),
@@ -516,7 +297,7 @@ module wgx_averager
       .i_abort    (abort),
       .i_offset   (offset_r),
       .i_length   (length_r),
-      .i_period   (period_r),
+      .i_period   (period),
       .i_phases   (phases_r),
       .o_closed   (out_closed),
       .o_rd_valid (out_rd_valid),
@@ -685,7 +466,7 @@ module wgx_averager
     o_rsp.done   = (state_r == S_FINISH) && banks_idle;
     o_rsp.status = status_r;
     if (o_rsp.done) begin
-      o_rsp.result[4] = gates_r;
+      o_rsp.result[4] = gates;
       if (status_r == ST_DONE) begin
         o_rsp.result[3] = 32'(periods_r);
         if (no_peak) begin
@@ -707,12 +488,6 @@ module wgx_averager
                    i_align.hdr.valid |-> i_align.hdr.tag == i_chk.hdr.tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.arm |-> state_r == S_IDLE);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !banks_clearing);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> avail >= add_count);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> avail <= COUNT_W'(LANES));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == S_ACCUM && started_r |-> room_r != '0 && room_r <= period_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == S_ACCUM && started_r |-> PERIOD_W'(due_r) + room_r == period_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.done |=> !o_rsp.busy);
 
 endmodule

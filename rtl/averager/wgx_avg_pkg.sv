@@ -5,6 +5,7 @@
 package wgx_avg_pkg;
 
   import wgx_pkg::*;
+  import wgx_avg_gain_pkg::GAIN_W;
 
   // -------------------------------------------------------------------------
   // Accumulators
@@ -20,6 +21,12 @@ package wgx_avg_pkg;
   localparam int BANK_WORDS = 2 ** WORD_ADDR_W;
   localparam int ACC_W = 32;
   localparam int PERIODS_W = 16;
+
+  // -------------------------------------------------------------------------
+  // Gates
+  // -------------------------------------------------------------------------
+  localparam int LIMIT_W = 8;
+  localparam int GATES_W = 32;
 
   // -------------------------------------------------------------------------
   // Correlation and transition response
@@ -99,6 +106,24 @@ package wgx_avg_pkg;
     logic [COUNT_W-1:0]    n_after;
     tsamp_t [LANES-1:0]    offs;
   } avg_entry_t;
+
+  // Input block with its lane summary and gate context
+  typedef struct packed {
+    logic                  valid;
+    logic                  first;
+    logic                  last;
+    logic [1:0]            pass;
+    logic [COUNT_W-1:0]    data_count;
+    logic [LANE_IDX_W-1:0] data_first;
+    logic                  found;
+    logic                  average;
+    logic                  cmd_first;
+    logic [USER_LEN_W-1:0] user_len;
+    logic [LIMIT_W-1:0]    sync_fail;
+    logic [LIMIT_W-1:0]    no_progress;
+    logic [GAIN_W-1:0]     gain;
+    tsamp_t [LANES-1:0]    offs;
+  } avg_block_t;
 
   // One accumulator update on a bank
   typedef struct packed {
