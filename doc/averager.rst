@@ -20,8 +20,10 @@ The RTL is split into the modules below.
 ================== ==========================================================
 Module             Content
 ================== ==========================================================
-wgx_averager       Input stage, pass control, gate outcome, command state,
-                   transition response memory
+wgx_averager       Input stage, command state, transition response memory,
+                   response
+wgx_avg_pass       Pass control, bank entries, sync and progress runs of the
+                   gate outcome
 wgx_avg_banks      Entry FIFO, 16 accumulator banks with read-modify-write,
                    clear, readout
 wgx_avg_xbar       Lanes of an entry onto the banks, split of a wrapping
