@@ -430,7 +430,8 @@ module wgx_timing
   // The zero-phase start takes the samples unmasked, because its roles
   // already stop at the lane count.
   wgx_timing_zps #(
-      .INDEX_W(INDEX_W)
+      .INDEX_W(INDEX_W),
+      .AHEAD_W(SUB_LAT)
   ) u_zps (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -445,6 +446,7 @@ module wgx_timing
       .i_sample      (main_sample),
       .i_nco_index   (nco_index_next),
       .i_nco_count   (nco_count),
+      .i_fire_ahead  ({tag_valid_r[SUB_LAT-2:0], a_valid_r}),
       .i_period      (nco_period),
       .i_step        (step_r),
       .i_target      (target_r),

@@ -6,7 +6,8 @@ module wgx_timing_zps
   import wgx_pkg::*;
   import wgx_timing_coef_pkg::*;
 #(
-    parameter int INDEX_W = 16
+    parameter int INDEX_W = 16,
+    parameter int AHEAD_W = 4
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -21,6 +22,7 @@ module wgx_timing_zps
     input  tsamp_t      [   LANES-1:0] i_sample,
     input  logic        [ INDEX_W-1:0] i_nco_index,
     input  logic        [ COUNT_W-1:0] i_nco_count,
+    input  logic        [ AHEAD_W-1:0] i_fire_ahead,
     input  logic        [  STEP_W-1:0] i_period,
     input  logic        [  STEP_W-1:0] i_step,
     input  tgt_t        [TGT_TAPS-1:0] i_target,
@@ -180,7 +182,8 @@ module wgx_timing_zps
       .W_W       (W_W),
       .HIGH_W    (HIGH_W),
       .PERIOD_W  (STEP_W - T_DROP),
-      .STEP_TOP_W(STEP_TOP_W)
+      .STEP_TOP_W(STEP_TOP_W),
+      .AHEAD_W   (AHEAD_W)
   ) u_solve (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -194,6 +197,7 @@ module wgx_timing_zps
       .i_sp_recip      (sp_recip_r),
       .i_ratio_recip   (ratio_recip_r),
       .i_ending        (ending),
+      .i_fire_ahead    (i_fire_ahead),
       .i_nco_index     (i_nco_index),
       .i_nco_count     (i_nco_count),
       .i_period        (i_period[STEP_W-1:T_DROP]),

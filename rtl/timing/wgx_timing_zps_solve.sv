@@ -10,7 +10,8 @@ module wgx_timing_zps_solve
     parameter int W_W        = 16,
     parameter int HIGH_W     = 12,
     parameter int PERIOD_W   = 14,
-    parameter int STEP_TOP_W = 12
+    parameter int STEP_TOP_W = 12,
+    parameter int AHEAD_W    = 4
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -24,6 +25,7 @@ module wgx_timing_zps_solve
     input  logic        [          11:0] i_sp_recip,
     input  logic        [          11:0] i_ratio_recip,
     input  logic                         i_ending,
+    input  logic        [   AHEAD_W-1:0] i_fire_ahead,
     input  logic        [   INDEX_W-1:0] i_nco_index,
     input  logic        [   COUNT_W-1:0] i_nco_count,
     input  logic        [  PERIOD_W-1:0] i_period,
@@ -84,8 +86,7 @@ module wgx_timing_zps_solve
   localparam int PHASE_Y_W = PRE_USE_W + SPAN_W + 2;
   localparam int E2T_W = W_W + P_W;
   localparam int E2T_FRAC = W_W + PERIOD_FRAC;
-  localparam int AHEAD = 3;
-  localparam int EARLY = 1;
+  localparam int AHEAD_CNT_W = $clog2(AHEAD_W + 1);
   localparam int K_MAX = 2;
   localparam int K_W = 3;
 
@@ -141,6 +142,7 @@ module wgx_timing_zps_solve
   logic signed [             P_W-1:0] period_turn_r    [ 1<<K_W];
   logic        [         INDEX_W-1:0] index_history_r  [HISTORY];
   logic        [         COUNT_W+1:0] four_blocks_r;
+  logic        [     AHEAD_CNT_W-1:0] ahead_r;
   logic signed [          HALF_W-1:0] half_base_r;
   logic        [      STEP_TOP_W-1:0] step_top_r;
   logic signed [        NU_USE_W-1:0] nu_r;
@@ -350,8 +352,8 @@ module wgx_timing_zps_solve
   // -------------------------------------------------------------------------
   // Exact load
   // -------------------------------------------------------------------------
-  // Blocks to come are counted at the mean size of the last four blocks
-  // with samples, because the size of one block alternates at most rates.
+  // Blocks to come are taken at the mean size of the last four blocks with
+  // samples, because the size of one block alternates at most rates.
   // The load is formed in T for its whole turns and in samples for its
   // value, so no multiply follows the wrap. Both keep e2 less the early
   // phase unwrapped. The drift term in samples is the preload times n,
@@ -371,8 +373,15 @@ module wgx_timing_zps_solve
     end
   end
 
+  // A cycle without samples holds the NCO index, so the blocks that the NCO
+  // takes before the new step are counted from the valid flags of the
+  // sub-filter stages ahead of it rather than assumed.
+  always_ff @(posedge i_clk) begin
+    ahead_r <= AHEAD_CNT_W'($countones(i_fire_ahead));
+  end
+
   assign elapsed_half = HALF_W'({i_nco_index, 1'b0})
-                        + ((HALF_W'(AHEAD + EARLY) * HALF_W'(four_blocks_r)) >> 1) + half_base_r;
+                        + ((HALF_W'(ahead_r) * HALF_W'(four_blocks_r)) >> 1) + half_base_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ZPS_ADD) begin
