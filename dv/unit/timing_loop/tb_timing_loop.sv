@@ -345,6 +345,9 @@ module tb;
   int    zps_done_index;
   int    load_wait;
   int    load_index[$];
+  real   zps_first;
+  real   zps_second;
+  real   zps_drift;
   int    clamp_events;
   int    gear_cycles;
   int    reset_leak;
@@ -595,6 +598,41 @@ module tb;
       end
       $display("trace %0.2f Gb/s %0.2f %%:%s", gates[g].rate, 100.0 * gates[g].freq_offset, line);
     end
+    // Zero-phase start against the truth, printed with +zps_report. The
+    // window phases are the mean errors of their T-samples, taken on the
+    // turn of the measured phase, and the groups are the first checked one
+    // and the one 80 T-samples later.
+    if ($test$plusargs("zps_report") && settle_from >= 0 && settle_from + 96 <= n) begin
+      real true_first;
+      real true_second;
+      real true_drift;
+      real group_first;
+      real group_later;
+      true_first  = 0.0;
+      true_second = 0.0;
+      group_first = 0.0;
+      group_later = 0.0;
+      for (int i = 0; i < gates[g].zps_len; i++) begin
+        real position;
+        position = truth_position(g, instants[gates[g].zps_start+i]);
+        true_first += (position - $floor(position - zps_first + 0.5)) / gates[g].zps_len;
+        position = truth_position(g, instants[gates[g].zps_start+gates[g].zps_spacing+i]);
+        true_second += (position - $floor(position - zps_second + 0.5)) / gates[g].zps_len;
+      end
+      for (int i = 0; i < AVERAGE_T; i++) begin
+        real position;
+        position = truth_position(g, instants[settle_from+i]);
+        group_first += (position - $floor(position + 0.5)) / AVERAGE_T;
+        position = truth_position(g, instants[settle_from+5*AVERAGE_T+i]);
+        group_later += (position - $floor(position + 0.5)) / AVERAGE_T;
+      end
+      true_drift = real'(gates[g].step) / real'(1 << 28) / gates[g].period - 1.0;
+      $display(
+          "zps %0.2f Gb/s %0.2f %% seed %0d gaps %0d: e1 %0.4f off %0.4f, e2 %0.4f off %0.4f, drift %0.6f off %0.6f, groups %0.4f %0.4f",
+          gates[g].rate, 100.0 * gates[g].freq_offset, gates[g].seed, gates[g].gaps, zps_first,
+          zps_first - true_first, zps_second, zps_second - true_second, zps_drift,
+          zps_drift - true_drift, group_first, group_later);
+    end
     // Phase of the whole gate in groups of 64 T, printed with +phase for the
     // slip runs of gen.py --slips. A slip shows as a step of one T.
     if ($test$plusargs("phase")) begin
@@ -826,6 +864,11 @@ module tb;
       if (dut.gear_r) gear_cycles++;
       if (dut.u_zps.o_busy) zps_done_index = instants.size();
       if (dut.u_zps.o_load) load_wait = 2;
+      if (dut.zps_preload) begin
+        zps_first  = -real'(dut.u_zps.u_solve.first_negative_r) / 65536.0;
+        zps_second = real'(dut.u_zps.u_solve.second_error_r) / 65536.0;
+        zps_drift  = real'(dut.zps_preload_late) / real'(gates[nco_gate].step);
+      end
 
       // T-samples and the end of each gate
       if (tv_main.start) begin
