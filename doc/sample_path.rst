@@ -426,9 +426,19 @@ into the early phase. Without it, such gates loaded an early phase up to
 0.45 T off, which the exact load then corrected, and the T-samples between
 the two loads carried the error. A single block's size alternates at most rates (7 and 8 T-samples
 at 3.6 Gb/s), and the size of the last block put up to half a T-sample a
-block into the count. Cycles without samples among the predicted blocks
-still count as whole blocks. D1 moves the T-instants by at most T / 2, and
+block into the count. D1 moves the T-instants by at most T / 2, and
 D1 + D2 equals the single exact load -(e2 + nu n) T less whole turns of P.
+
+The new step takes effect a fixed number of cycles after the preload, and a
+cycle without samples holds the NCO index. The count n therefore takes as
+many blocks as there are valid flags in the four sub-filter stages ahead of
+the NCO, registered one cycle before n is formed, and not a fixed four.
+With a fixed count, a cycle without samples among those four put a whole
+block too many into n, and at 0.2 % offset the exact load then left up to
+0.024 T (12 T-samples of drift at 2.7 Gb/s) in gates that had no noise. The
+count n1 of the early load still takes every predicted block as a whole
+block, because the exact load corrects the early phase before the first
+checked group.
 
 Every product is formed in two registered stages, the Booth rows and a
 carry-save tree in the first and a prefix adder in the second, and a state
@@ -698,25 +708,26 @@ group above 0.03 T. The table gives its figures.
 ============ ======== ====== =============== ===================
 Rate         Offset   Gates  Worst residual  Gates above 0.03 T
 ============ ======== ====== =============== ===================
-1.92 Gb/s    -0.2 %   24     0.022 T         0
+1.92 Gb/s    -0.2 %   24     0.018 T         0
 1.92 Gb/s    0        24     0.027 T         0
 1.92 Gb/s    +0.2 %   24     0.024 T         0
-2.7 Gb/s     -0.2 %   24     0.044 T         3
+2.7 Gb/s     -0.2 %   24     0.044 T         1
 2.7 Gb/s     0        24     0.038 T         1
-2.7 Gb/s     +0.2 %   24     0.044 T         2
-3.6 Gb/s     -0.2 %   24     0.045 T         6
+2.7 Gb/s     +0.2 %   24     0.044 T         1
+3.6 Gb/s     -0.2 %   24     0.045 T         4
 3.6 Gb/s     0        24     0.040 T         4
-3.6 Gb/s     +0.2 %   24     0.074 T         3
+3.6 Gb/s     +0.2 %   24     0.074 T         4
 ============ ======== ====== =============== ===================
 
-The test fails on 19 of its 216 gates, and no gate slips. With the exact
-load one cycle later it also failed on 19, two of them at 1.92 Gb/s and 12
-at 3.6 Gb/s. The design before the changes of the zero-phase start section,
-run on the same stimulus, failed on 21 of them. The correction of the early phase for a wrap of
+The test fails on 15 of its 216 gates, and no gate slips. With a fixed
+count of four blocks in n it failed on 19, and with the exact load one cycle
+later also on 19, two of them at 1.92 Gb/s and 12 at 3.6 Gb/s. The design
+before the changes of the zero-phase start section, run on the same
+stimulus, failed on 21 of them. The correction of the early phase for a wrap of
 e2 - e1 lowered the mean residual maximum of the 3.6 Gb/s - 0.2 % gates
 from 0.026 T to 0.020 T. The failing gates are those of the noise of the
 zero-phase start described above, so the target of 0.03 T within 300 T is
-not met at this SNR in about one gate in eleven.
+not met at this SNR in about one gate in fourteen.
 
 The error was split by rate with the group means of every gate at fixed
 T-samples. The loop starts 12 cycles after the exact load, at T-sample 360
@@ -731,6 +742,40 @@ a T-sample) and a maximum of 0.020 %. A floating-point model of the test's
 channel with ideal interpolation gives a phase noise of 0.0048 T for one
 48 T window, and the two-window extrapolation to T-sample 284 multiplies it
 by 3.1, to 0.015 T.
+
+The unit test prints, with the plusarg +zps_report, e1, e2 and the drift of
+each gate next to the mean error of the T-samples of each window, the true
+drift and the first checked group. The table gives the rms over the 72 gates
+of each rate of timing_residual_sweep. The columns without noise come from
+the same stimulus with the noise set to zero, which the test suite does not
+run. The load error is the first checked group less the error that e2 and
+the drift predict for it, which is what the load arithmetic adds.
+
+========= ========== =========== =========== ========== =========== ===============
+Rate      e2 error   Drift error First group e2 error   Drift error Load error
+          with noise with noise  with noise  no noise   no noise    no noise, worst
+========= ========== =========== =========== ========== =========== ===============
+1.92 Gb/s 0.0053 T   8.4e-5      0.012 T     0.0027 T   1.7e-5      0.0081 T
+2.7 Gb/s  0.0053 T   6.8e-5      0.015 T     0.0018 T   2.8e-5      0.0028 T
+3.6 Gb/s  0.0053 T   8.0e-5      0.017 T     0.0016 T   2.7e-5      0.0020 T
+========= ========== =========== =========== ========== =========== ===============
+
+The drift errors are in T a T-sample. The noise of a window and of the drift
+agree with the floating-point model, so the two windows are used at their
+floor. With the fixed count of four blocks in n, the worst load error
+without noise was 0.023 T at 2.7 Gb/s and 0.017 T at 3.6 Gb/s, all of it in
+gates with cycles without samples at 0.2 % offset. The load error of
+0.008 T at 1.92 Gb/s does not depend on the offset and was not traced.
+
+In the failing gate of timing_phase_sweep, e2 is 0.0157 T off and the drift
+1.2e-4 T a T-sample, which put the first checked group at -0.033 T. Without
+noise the same gate reads e2 0.0088 T off, the bias of the preamble's third
+harmonic that the quarter share leaves at T = 1.50 (see Zero-Phase Start).
+Forcing the share of the 2.56 Gb/s gates to 2/4 or 3/4 put this gate at
+0.017 T or 0.001 T, but moved the other 2.56 Gb/s gate from 0.003 T to
+0.010 T or 0.023 T. On the NCO's own mu pattern at T = 1.50, which starts
+each gate at mu = 0, the script's preamble model gives the shares 1/4 and
+2/4 worst errors of 0.0106 T and 0.0096 T, so the share was not changed.
 
 The exact load must land by T-sample 270 at 3.6 Gb/s and the early load
 before the sync mark at T-sample 256, so the second window cannot end after
@@ -750,7 +795,8 @@ predicts. The fine load, however, lands at T-sample 308 at 3.6 Gb/s, after
 the first checked groups, and the errors in flight across it must be
 ignored for another loop latency, which starts the loop at T-sample 400
 instead of 360. The table gives the runs of this change and of a shorter
-loop blank, none of which was kept.
+loop blank, none of which was kept. These runs took the fixed count of four
+blocks in n.
 
 =============================================== ============== ======================
 Change                                          Residual sweep Other unit tests
