@@ -764,8 +764,10 @@ The drift errors are in T a T-sample. The noise of a window and of the drift
 agree with the floating-point model, so the two windows are used at their
 floor. With the fixed count of four blocks in n, the worst load error
 without noise was 0.023 T at 2.7 Gb/s and 0.017 T at 3.6 Gb/s, all of it in
-gates with cycles without samples at 0.2 % offset. The load error of
-0.008 T at 1.92 Gb/s does not depend on the offset and was not traced.
+gates with cycles without samples at 0.2 % offset. At 1.92 Gb/s the loop
+starts near T-sample 260, ahead of the first checked group, so that group
+also holds the loop's first corrections and its load error is not that of
+the arithmetic alone.
 
 In the failing gate of timing_phase_sweep, e2 is 0.0157 T off and the drift
 1.2e-4 T a T-sample, which put the first checked group at -0.033 T. Without
