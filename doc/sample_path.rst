@@ -779,6 +779,24 @@ Forcing the share of the 2.56 Gb/s gates to 2/4 or 3/4 put this gate at
 each gate at mu = 0, the script's preamble model gives the shares 1/4 and
 2/4 worst errors of 0.0106 T and 0.0096 T, so the share was not changed.
 
+With the plusarg +true_drift the testbench holds the drift and the preload
+at the channel's true drift while the zero-phase start runs, so that only
+the errors of e1 and e2 reach the loads. The table compares that run, which
+the test suite does not make, with the design. Both simulators gave 0.0180 T
+for timing_phase_sweep.
+
+===================== ========================== ==========================
+Test                  Design                     True drift
+===================== ========================== ==========================
+timing_residual_sweep 15 of 216, worst 0.074 T   0 of 216, worst 0.028 T
+timing_phase_sweep    0.0330 T                   0.0180 T
+timing_slips_high     1 gate slips               No slip
+===================== ========================== ==========================
+
+The drift of the two windows therefore carries the whole shortfall of the
+three tests, and a design that meets them must measure the drift over a
+longer span than the 96 T between the windows.
+
 The exact load must land by T-sample 270 at 3.6 Gb/s and the early load
 before the sync mark at T-sample 256, so the second window cannot end after
 T-sample 152. Over T-samples 284 to 360, a least-squares line through any

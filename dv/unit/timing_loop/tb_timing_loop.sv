@@ -974,16 +974,34 @@ module tb;
   // +drift_error=E adds E T per T-sample to the preload of the main copy,
   // with the sign alternating from gate to gate, as a drift estimate that
   // noise has put E off.
+  // +true_drift holds the drift and the preload of the zero-phase start at
+  // the channel's true drift while it runs, which leaves only the error of
+  // the phases in its loads.
   real drift_error;
   bit  drift_forced;
+  bit  true_drift;
+  bit  truth_forced;
   initial begin
     drift_forced = 1'b0;
+    truth_forced = 1'b0;
+    true_drift   = $test$plusargs("true_drift");
     if (!$value$plusargs("drift_error=%f", drift_error)) drift_error = 0.0;
   end
 
   task automatic drift_step();
     logic signed [STEP_W-1:0] preload;
     real                      delta;
+    real                      drift;
+    if (true_drift && dut.u_zps.o_busy) begin
+      drift = real'(gates[nco_gate].step) / real'(1 << 28) / gates[nco_gate].period - 1.0;
+      force dut.u_zps.u_solve.nu_r = $bits(dut.u_zps.u_solve.nu_r)'($rtoi(drift * 2.0 ** 21));
+      force dut.u_zps.u_solve.preload_r = STEP_W'($rtoi(drift * real'(gates[nco_gate].step)));
+      truth_forced = 1'b1;
+    end else if (truth_forced) begin
+      release dut.u_zps.u_solve.nu_r;
+      release dut.u_zps.u_solve.preload_r;
+      truth_forced = 1'b0;
+    end
     if (drift_forced) begin
       release dut.zps_preload_late;
       drift_forced = 1'b0;
