@@ -434,8 +434,8 @@ cycle without samples holds the NCO index. The count n therefore takes as
 many blocks as there are valid flags in the four sub-filter stages ahead of
 the NCO, registered one cycle before n is formed, and not a fixed four.
 With a fixed count, a cycle without samples among those four put a whole
-block too many into n, and at 0.2 % offset the exact load then left up to
-0.024 T (12 T-samples of drift at 2.7 Gb/s) in gates that had no noise. The
+block too many into n, which at 0.2 % offset left up to 12 T-samples of
+drift in the exact load (see Residual Phase Sweep). The
 count n1 of the early load still takes every predicted block as a whole
 block, because the exact load corrects the early phase before the first
 checked group.
