@@ -36,10 +36,15 @@ export CORE_UTILIZATION   ?= 40
 export CORE_ASPECT_RATIO  ?= 1
 export PLACE_DENSITY      ?= 0.60
 
-# The register file unit has over 2,600 port bits, which do not fit along
-# the edge of a die at 40 %.
+# Units with many ports
+# These units have more pins than a die at 40 % has places for along its
+# edge (over 2,600 in wgx_csr and 1,491 in wgx_stream), so their cores are
+# made larger.
 ifeq ($(DESIGN_NAME),wgx_csr)
 export CORE_UTILIZATION    = 20
+endif
+ifeq ($(DESIGN_NAME),wgx_stream)
+export CORE_UTILIZATION    = 30
 endif
 
 # The register files of these units are set between the tracks of M5 after
