@@ -38,13 +38,24 @@ export PLACE_DENSITY      ?= 0.60
 
 # Units with many ports
 # These units have more pins than a die at 40 % has places for along its
-# edge (over 2,600 in wgx_csr and 1,491 in wgx_stream), so their cores are
-# made larger.
+# edge (over 2,600 in wgx_csr, 1,491 in wgx_stream and 6,324 in
+# wgx_cmd_ctrl), so their cores are made larger.
 ifeq ($(DESIGN_NAME),wgx_csr)
 export CORE_UTILIZATION    = 20
 endif
 ifeq ($(DESIGN_NAME),wgx_stream)
 export CORE_UTILIZATION    = 30
+endif
+
+# The pins of wgx_cmd_ctrl take every track, because on every second track
+# they need a core at 7 %, whose clock tree left 3,183 hold violations of up
+# to 270 ps. At 25 % nearly every register still misses hold after the clock
+# tree, by up to 170 ps at the ports, and the repair needs more than 60 % of
+# the design in new buffers.
+ifeq ($(DESIGN_NAME),wgx_cmd_ctrl)
+export CORE_UTILIZATION    = 25
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export HOLD_BUFFER_PERCENT = 100
 endif
 
 # The register files of these units are set between the tracks of M5 after
@@ -72,5 +83,6 @@ export REMOVE_ABC_BUFFERS ?= 1
 # Hold is repaired with a small margin, because extraction after routing
 # moves the slack of short paths by a few picoseconds.
 export HOLD_SLACK_MARGIN  ?= 10
+export HOLD_BUFFER_PERCENT ?= 60
 export POST_CTS_TCL       ?= $(WGX_ROOT)/syn/post_cts.tcl
 export POST_DETAIL_ROUTE_TCL ?= $(WGX_ROOT)/syn/post_route.tcl
