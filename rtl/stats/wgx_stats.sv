@@ -305,14 +305,16 @@ module wgx_stats
   // -------------------------------------------------------------------------
   // Measure end, unresolved slip and gate summary
   // -------------------------------------------------------------------------
+  // The end is given in the cycle of the last increment, not after it, so
+  // that an abort reaching the engine in that same cycle loses to it.
+  assign o_meas_done = p5_r.stop && !hold;
+
   // The unresolved slip flag is cleared, held and set like a counter.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_meas_done       <= 1'b0;
       o_slip_unresolved <= 1'b0;
       o_gate_summary    <= '0;
     end else begin
-      o_meas_done       <= p5_r.stop && !hold;
       o_slip_unresolved <= (o_slip_unresolved && !p5_r.clear) || (p5_r.unresolved && !hold);
       o_gate_summary    <= p5_r.summary;
     end

@@ -116,6 +116,7 @@ module tb;
   // expected outputs in the cycle t, from the last record at or before t
   int next_rec[2] = '{0, 0};
   logic [EXP_W-1:0] current[2];
+  logic done_before[2] = '{1'b0, 1'b0};
 
   task automatic check(int k, int t);
     logic [EXP_W-1:0] rec;
@@ -149,9 +150,12 @@ module tb;
            current[k][NUM_COUNTERS*CNT_W+:NUM_COUNTERS]
            ));
     end
-    if (meas_done[k] != (pulse && current[k][NUM_COUNTERS*CNT_W+40])) begin
-      fail($sformatf("width %0d meas_done %0d", k ? NARROW : CNT_W, meas_done[k]));
+    // meas_done comes in the cycle of the last increment, one cycle ahead of
+    // the counter value that holds it, and never in any other cycle.
+    if (done_before[k] != (pulse && current[k][NUM_COUNTERS*CNT_W+40])) begin
+      fail($sformatf("width %0d meas_done %0d", k ? NARROW : CNT_W, done_before[k]));
     end
+    done_before[k] = meas_done[k];
     if (unresolved[k] != current[k][NUM_COUNTERS*CNT_W+41]) begin
       fail($sformatf("width %0d slip unresolved flag %0d", k ? NARROW : CNT_W, unresolved[k]));
     end
