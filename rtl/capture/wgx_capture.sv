@@ -287,6 +287,10 @@ module wgx_capture
   state_e  state_nxt;
   status_e status_r;
   logic    done_r;
+  logic    region_done;
+  logic    region_done_r;
+  logic    early_discard;
+  logic    discarded_r;
 
   // An abort in the cycle in which the drain completes leaves the scope DONE.
   assign abortable = state_r != S_IDLE && state_r != S_DISCARD && state_r != S_CLOSE &&
@@ -313,11 +317,28 @@ module wgx_capture
       end
       S_DISCARD: if (ring_idle) state_nxt = S_CLOSE;
       S_CLOSE:   state_nxt = S_WAIT;
-      S_WAIT:    if (i_dma_rsp.done) state_nxt = S_IDLE;
+      S_WAIT:    if (region_done) state_nxt = S_IDLE;
       default:   state_nxt = S_IDLE;
     endcase
     if (abort_now) begin
       state_nxt = S_DISCARD;
+    end
+  end
+
+  // An open region is discarded in the abort cycle, so that the DMA grants
+  // no burst from then on. A region opened in that very cycle would miss the
+  // discard, and is discarded when the scope closes instead. The region can
+  // finish while the ring still empties, so its done pulse is kept.
+  assign early_discard = abort_now && state_r != S_OPEN;
+  assign region_done   = i_dma_rsp.done || region_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_cmd.arm) begin
+      region_done_r <= 1'b0;
+      discarded_r   <= 1'b0;
+    end else begin
+      region_done_r <= region_done_r || i_dma_rsp.done;
+      discarded_r   <= discarded_r || early_discard;
     end
   end
 
@@ -328,12 +349,12 @@ module wgx_capture
       done_r   <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      done_r  <= state_r == S_WAIT && i_dma_rsp.done;
+      done_r  <= state_r == S_WAIT && region_done;
       if (i_cmd.arm) begin
         status_r <= ST_DONE;
       end else if (abort_now) begin
         status_r <= ST_ABORTED;
-      end else if (state_r == S_WAIT && i_dma_rsp.done && status_r == ST_DONE && i_dma_rsp.error) begin
+      end else if (state_r == S_WAIT && region_done && status_r == ST_DONE && i_dma_rsp.error) begin
         status_r <= ST_BUS_ERROR;
       end
     end
@@ -347,8 +368,8 @@ module wgx_capture
   logic    [  COUNT_W-1:0] ignored_add_r;
   logic    [  IGNORED_W:0] ignored_sum;
   logic                    counting;
+  logic                    frozen_r;
   ptr_t                    sent_r;
-  ptr_t                    sent_before;
   result_t                 result_r;
 
   assign counting = state_r == S_TAKE || state_r == S_POST || state_r == S_FREEZE ||
@@ -369,26 +390,30 @@ module wgx_capture
     if (!i_rst_n || i_cmd.arm) begin
       ignored_add_r <= '0;
       ignored_r     <= '0;
+      frozen_r      <= 1'b0;
       sent_r        <= '0;
     end else begin
       ignored_add_r <= ignored_add;
       ignored_r     <= ignored_sum[IGNORED_W] ? '1 : ignored_sum[IGNORED_W-1:0];
+      frozen_r      <= frozen_r || state_r == S_FREEZE;
       if (beat_valid && beat_ready) begin
         sent_r <= sent_r + 1'b1;
       end
     end
   end
 
-  assign sent_before = (sent_r < pre_taken_r) ? sent_r : pre_taken_r;
-
+  // The sample counts describe the drain window, whatever part of it an
+  // abort kept from memory. A scope aborted before the ring froze has none.
   // The ignored count settles one cycle after the drain, so it is taken
   // while the region closes.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_cmd.arm) begin
       result_r <= '0;
     end else if (state_r == S_CLOSE) begin
-      result_r[0] <= 32'(sent_before) << CYCLE_SHIFT;
-      result_r[1] <= 32'(sent_r - sent_before) << CYCLE_SHIFT;
+      if (frozen_r) begin
+        result_r[0] <= 32'(pre_taken_r) << CYCLE_SHIFT;
+        result_r[1] <= 32'(post_r) << CYCLE_SHIFT;
+      end
       result_r[3] <= 32'(lane_r);
     end else if (state_r == S_WAIT) begin
       result_r[2] <= 32'(ignored_r);
@@ -398,7 +423,10 @@ module wgx_capture
   // -------------------------------------------------------------------------
   // Outputs
   // -------------------------------------------------------------------------
-  assign beat_ready = state_r == S_DRAIN && i_dma_rsp.ready;
+  logic late_discard;
+
+  assign beat_ready   = state_r == S_DRAIN && i_dma_rsp.ready;
+  assign late_discard = state_r == S_CLOSE && status_r == ST_ABORTED && !discarded_r;
 
   always_comb begin
     o_dma_req         = '0;
@@ -408,7 +436,7 @@ module wgx_capture
     o_dma_req.valid   = beat_valid && state_r == S_DRAIN;
     o_dma_req.data    = beat_data;
     o_dma_req.close   = state_r == S_CLOSE && status_r != ST_ABORTED;
-    o_dma_req.discard = state_r == S_CLOSE && status_r == ST_ABORTED;
+    o_dma_req.discard = early_discard || late_discard;
   end
 
   assign o_rsp.busy   = state_r != S_IDLE || done_r;
@@ -422,13 +450,11 @@ module wgx_capture
   // -------------------------------------------------------------------------
   logic region_open_r;
   logic aborted_r;
-  logic dma_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       region_open_r <= 1'b0;
       aborted_r     <= 1'b0;
-      dma_done_r    <= 1'b0;
     end else begin
       if (o_dma_req.open) begin
         region_open_r <= 1'b1;
@@ -440,7 +466,6 @@ module wgx_capture
       end else if (abort_now) begin
         aborted_r <= 1'b1;
       end
-      dma_done_r <= i_dma_rsp.done;
     end
   end
 
@@ -448,7 +473,7 @@ module wgx_capture
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_req.valid |-> region_open_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_req.open |-> !region_open_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aborted_r |-> !o_dma_req.valid);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.done |-> dma_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.done |-> region_done_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.arm |-> state_r == S_IDLE);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_req.valid |-> !o_dma_req.open && !o_dma_req.close);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == S_FREEZE |-> pre_taken_r + post_r <= PTR_W'(4096));

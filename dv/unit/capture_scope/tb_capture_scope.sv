@@ -200,9 +200,9 @@ module tb;
         break;
       end
     end
+    // Sample counts give the drain window, also when an abort cut the drain
     early = (want_beats < int'(current.pre)) ? want_beats : int'(current.pre);
-    if (current.mode == 8'd0 && (rsp.result[0] != current.result[0] ||
-                                 rsp.result[1] != current.result[1])) begin
+    if (rsp.result[0] != current.result[0] || rsp.result[1] != current.result[1]) begin
       fail($sformatf(
            "scope %0d samples %0d and %0d, expected %0d and %0d",
            k,
@@ -212,7 +212,8 @@ module tb;
            current.result[1]
            ));
     end
-    if (rsp.result[0] != 32'(8 * early) || rsp.result[1] != 32'(8 * (want_beats - early))) begin
+    if (current.mode == 8'd0 &&
+        (rsp.result[0] != 32'(8 * early) || rsp.result[1] != 32'(8 * (want_beats - early)))) begin
       fail(
           $sformatf(
           "scope %0d samples %0d and %0d for %0d beats", k, rsp.result[0], rsp.result[1], want_beats
