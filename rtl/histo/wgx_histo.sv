@@ -68,9 +68,14 @@ module wgx_histo
   histo_state_e state_r;
   logic         arm;
   logic         abort;
+  logic         aborted_r;
+  logic         read_all;
 
-  assign arm   = i_cmd.arm && state_r == HS_IDLE;
-  assign abort = i_cmd.abort && (state_r == HS_COUNT || state_r == HS_DRAIN || state_r == HS_READ);
+  // The command has met its end once the DMA has taken the last beat, so an
+  // abort from the next cycle on leaves it DONE, as for a scope.
+  assign arm = i_cmd.arm && state_r == HS_IDLE;
+  assign abort = i_cmd.abort &&
+                 (state_r == HS_COUNT || state_r == HS_DRAIN || (state_r == HS_READ && !read_all));
 
   // -------------------------------------------------------------------------
   // Command fields
@@ -547,23 +552,55 @@ module wgx_histo
     end
   end
 
+  assign read_all = beats_sent_r == BEAT_IDX_W'(BEATS);
+
+  // An abort discards an open region in its own cycle, so the DMA grants no
+  // burst from then on and drops the beats it holds. A region opened in the
+  // abort cycle would miss it, and is discarded on the way out instead.
+  logic early_discard;
+  logic discarded_r;
+
+  assign early_discard = abort && !open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || arm) begin
+      discarded_r <= 1'b0;
+    end else if (early_discard) begin
+      discarded_r <= 1'b1;
+    end
+  end
+
   always_comb begin
-    o_dma_req        = '0;
-    o_dma_req.open   = open_r;
-    o_dma_req.offset = region_offset_r;
-    o_dma_req.length = region_length_r;
-    o_dma_req.valid  = out_valid && !discard;
-    o_dma_req.data   = out_data;
-    o_dma_req.close  = state_r == HS_CLOSE;
+    o_dma_req         = '0;
+    o_dma_req.open    = open_r;
+    o_dma_req.offset  = region_offset_r;
+    o_dma_req.length  = region_length_r;
+    o_dma_req.valid   = out_valid && !discard;
+    o_dma_req.data    = out_data;
+    o_dma_req.close   = state_r == HS_CLOSE && !aborted_r;
+    o_dma_req.discard = early_discard || (state_r == HS_CLOSE && aborted_r && !discarded_r);
   end
 
   // -------------------------------------------------------------------------
   // Control
   // -------------------------------------------------------------------------
-  logic    aborted_r;
   logic    done_r;
   status_e status_r;
   logic    error_r;
+  logic    region_done;
+  logic    region_done_r;
+
+  // The region can finish before the readout is flushed after an abort, so
+  // its done pulse is kept until the engine waits for it.
+  assign region_done = i_dma_rsp.done || region_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || arm) begin
+      region_done_r <= 1'b0;
+    end else if (i_dma_rsp.done) begin
+      region_done_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -597,7 +634,7 @@ module wgx_histo
           end
         end
         HS_READ: begin
-          if (beats_sent_r == BEAT_IDX_W'(BEATS)) begin
+          if (read_all) begin
             state_r <= HS_CLOSE;
           end
         end
@@ -612,7 +649,7 @@ module wgx_histo
           state_r <= HS_FINISH;
         end
         HS_FINISH: begin
-          if (i_dma_rsp.done) begin
+          if (region_done) begin
             state_r  <= HS_IDLE;
             done_r   <= 1'b1;
             error_r  <= i_dma_rsp.error;
