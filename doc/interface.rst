@@ -492,8 +492,11 @@ It ends every armed or active command of every engine with status ABORTED,
 then retires every queued descriptor in queue order with status FLUSHED, then
 writes its own record with status DONE. An aborted command issues no new
 burst, and its record waits for the write responses of the bursts it had
-issued. The ABORTED records are written in engine order (primary, capture,
-stream, histogram), then the FLUSHED records, then the abort's own.
+issued. The DMA grants no burst of an aborted command from the cycle in
+which the abort reaches the engines (w + 1 below), so with AWREADY high its
+last AW handshake is in cycle w + 1 at the latest. The ABORTED records are
+written in engine order (primary, capture, stream, histogram), then the
+FLUSHED records, then the abort's own.
 Descriptors pushed after the abort are not flushed and run as usual.
 
 A write to QUEUE_WORD7 is decided in cycle w, the last cycle before its B
@@ -535,6 +538,20 @@ i_rst_n low in cycle w + 1                  The B response is not presented, as 
                                             is low while i_rst_n is low, and the push
                                             or abort is lost with the rest of the state
 =========================================== ==============================================
+
+The cycle in which a command meets its end is listed below for the commands
+that an abort can meet at their end.
+
+======= ====================================================================
+Command End met in
+======= ====================================================================
+measure The cycle of the increment that brings CHECKED to bits, so a read of
+        CHECKED with its AR handshake in the next cycle holds bits
+scope   The cycle after the DMA takes the last beat of the drain window
+        (cycle E of the DMA section)
+histo   The cycle after the DMA takes the last of the 64 beats of the bins
+        (cycle E of the DMA section)
+======= ====================================================================
 
 The validation rules are listed below. The first failing rule gives the cause
 in record word 1.
@@ -708,9 +725,10 @@ starts. Each valid probe cycle writes eight 16-bit samples, lane 0 first. The
 first trigger after the start sets the trigger cycle T0. The ring then
 writes post / 8 cycles from T0 on, T0 included, and freezes. It drains the
 cycles from T0 - pre / 8 through the capture client into the region, or from
-the oldest cycle written if fewer than pre / 8 were written before T0. The
-ring is not written while it drains. Triggers after the first are ignored and
-counted in the record. The probes are listed below.
+the oldest cycle written if fewer than pre / 8 were written before T0. These
+cycles form the drain window. The ring is not written while it drains.
+Triggers after the first are ignored and counted in the record. The probes
+are listed below.
 
 ===== ============= ====================== =================================================
 Probe Name          Valid cycles           Sample of lane i
@@ -761,9 +779,14 @@ checker output, so T0 lies within 4 probe cycles of the cycle whose samples
 produced the event. The record gives the lane of the event within T0.
 
 Samples are written in time order, sample i at byte 2i of the region, eight
-to a beat. The record gives the number of samples before T0 and from T0 on.
-An abort during fill or drain ends the scope with ABORTED after the bursts
-already issued have completed, and the next scope starts with an empty ring.
+to a beat. The record gives the number of samples of the drain window before
+T0 and from T0 on. An abort during fill or drain ends the scope with ABORTED
+after the bursts already issued have completed, and the next scope starts
+with an empty ring. The record of an aborted scope still gives the drain
+window, or zero for both counts if the ring had not frozen, while LENGTH
+gives the bytes that reached memory. A scope meets its end in the cycle after
+the DMA takes the last beat of the drain window, and an abort that reaches
+the capture unit in that cycle or later leaves it DONE.
 
 Stream
 ------
@@ -845,8 +868,11 @@ differ by one from the bit cells it covers.
 After its last gate the unit writes the 256 bins, bin b at byte 4b, as 1,024
 bytes into the region and ends with DONE. The bins are clear again before the
 next histo can start. The gates counted include a gate cut short by an abort.
-An abort during the readout writes no further beat, but the beats already
-taken by the DMA are written.
+A histo meets its end in the cycle after the DMA takes the last of its 64
+beats, and an abort that reaches the histogram unit in that cycle or later
+leaves it DONE. An earlier abort during the readout writes no further burst.
+Bursts granted before the abort complete, and the beats that the DMA holds
+for a later burst are dropped.
 
 Records
 -------
@@ -875,6 +901,10 @@ Words    Name         Content
 ======== ============ ==================================================
 
 FLAGS bit 2 is set when a relock of the measure had a slip beyond +/-8 bits.
+LENGTH counts the bytes of the bursts that have their write response. For a
+scope that ends DONE it equals 2 * (word 59 + word 60), and for an aborted
+scope it can be smaller, because words 59 and 60 still describe the whole
+drain window.
 A command's record carries the counters as they stand when it ends. Records
 of commands other than measure carry zero counters. The result words are
 listed below.
@@ -888,8 +918,8 @@ average     60      Peak time tp in T, signed, 16 fraction bits
 average     61      PW50/T, unsigned, 16 fraction bits
 average     62      Samples added per position and phase (periods)
 average     63      Gates owned
-scope       59      Samples written before T0
-scope       60      Samples written from T0 on
+scope       59      Samples of the drain window before T0
+scope       60      Samples of the drain window from T0 on
 scope       61      Triggers ignored
 scope       62      Lane of the event within T0
 scope       63      Zero
@@ -1156,8 +1186,10 @@ Engines
 The dispatcher drives each engine unit with an eng_cmd_t and takes back an
 eng_rsp_t, both in wgx_pkg. arm is a one-cycle pulse when a validated command
 is armed, and desc and tag hold from then until the unit reports done. abort
-is a one-cycle pulse. done is a one-cycle pulse after the unit has closed its
-DMA region and every burst of the command has its write response, with
+is a one-cycle pulse. A unit whose DMA region is open discards it in the
+cycle of abort, so that no burst is granted from then on. done is a
+one-cycle pulse after the unit has closed its DMA region and every burst of
+the command has its write response, with
 status, flags and the five result words of the record valid in that cycle.
 flags is ORed into record FLAGS bits 3:0. busy is high from the cycle after
 arm through the cycle of done.
@@ -1199,6 +1231,31 @@ beats follow its AW handshake in AW order. At most eight bursts are
 outstanding, counted from the AW handshake to the B handshake. The stream
 client has priority, and the others are served round robin. o_axi_bready is
 high whenever the instance is out of reset.
+
+A burst of a data client is complete when it holds 16 beats, reaches a
+256-byte boundary or reaches the end of the region. A shorter burst waits
+until the client closes the region. A complete burst is granted in the cycle
+after its last beat was taken, and its AW handshake follows in the next
+cycle, provided that the address stage is empty, no burst of higher priority
+waits, fewer than eight bursts are outstanding, the client's previous burst
+was granted at least three cycles earlier and AWREADY is high. With WREADY
+high and no earlier burst still sending, the first W beat of a burst of n
+beats is in cycle A + 3 and its last W beat in cycle A + n + 2, where A is the
+cycle of its AW handshake.
+
+The table gives, under the same conditions, the cycle of the AW handshake of
+the burst that carries a command's last beat. E is the cycle after the DMA
+takes that beat, which is the cycle in which a scope or a histo meets its
+end.
+
+======= =================================================== ============
+Command Last burst                                          AW handshake
+======= =================================================== ============
+histo   Complete, as the bins end on a 256-byte boundary    E + 1
+scope   Complete, as the drain window ends on a 256-byte    E + 1
+        boundary or at the end of the region
+scope   Waits for the close, which is issued in cycle E + 1 E + 3
+======= =================================================== ============
 
 A command's record is issued only after every data burst of that command has
 had its B response. RING_WR advances, and RECORD is set, in the cycle after
@@ -1268,6 +1325,9 @@ Two engines end in the same cycle             Records in engine order: primary, 
 Trigger while a scope fills post or drains    Ignored and counted in the record
 Abort while a scope drains into a stalled     Bursts already issued complete, no new burst,
 port                                          record ABORTED after their responses
+Abort and the last beat of a scope or histo   ABORTED if the abort reaches the unit in the
+                                              cycle in which the DMA takes that beat or
+                                              earlier, else DONE
 Abort while an average correlates             Calculation stops, nothing more is written,
                                               record ABORTED
 ============================================= ==================================================
