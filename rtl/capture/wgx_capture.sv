@@ -287,10 +287,6 @@ module wgx_capture
   state_e  state_nxt;
   status_e status_r;
   logic    done_r;
-  logic    region_done;
-  logic    region_done_r;
-  logic    early_discard;
-  logic    discarded_r;
 
   // An abort in the cycle in which the drain completes leaves the scope DONE.
   assign abortable = state_r != S_IDLE && state_r != S_DISCARD && state_r != S_CLOSE &&
@@ -317,28 +313,11 @@ module wgx_capture
       end
       S_DISCARD: if (ring_idle) state_nxt = S_CLOSE;
       S_CLOSE:   state_nxt = S_WAIT;
-      S_WAIT:    if (region_done) state_nxt = S_IDLE;
+      S_WAIT:    if (i_dma_rsp.done) state_nxt = S_IDLE;
       default:   state_nxt = S_IDLE;
     endcase
     if (abort_now) begin
       state_nxt = S_DISCARD;
-    end
-  end
-
-  // An open region is discarded in the abort cycle, so that the DMA grants
-  // no burst from then on. A region opened in that very cycle would miss the
-  // discard, and is discarded when the scope closes instead. The region can
-  // finish while the ring still empties, so its done pulse is kept.
-  assign early_discard = abort_now && state_r != S_OPEN;
-  assign region_done   = i_dma_rsp.done || region_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_cmd.arm) begin
-      region_done_r <= 1'b0;
-      discarded_r   <= 1'b0;
-    end else begin
-      region_done_r <= region_done_r || i_dma_rsp.done;
-      discarded_r   <= discarded_r || early_discard;
     end
   end
 
@@ -349,12 +328,12 @@ module wgx_capture
       done_r   <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      done_r  <= state_r == S_WAIT && region_done;
+      done_r  <= state_r == S_WAIT && i_dma_rsp.done;
       if (i_cmd.arm) begin
         status_r <= ST_DONE;
       end else if (abort_now) begin
         status_r <= ST_ABORTED;
-      end else if (state_r == S_WAIT && region_done && status_r == ST_DONE && i_dma_rsp.error) begin
+      end else if (state_r == S_WAIT && i_dma_rsp.done && status_r == ST_DONE && i_dma_rsp.error) begin
         status_r <= ST_BUS_ERROR;
       end
     end
@@ -423,10 +402,7 @@ module wgx_capture
   // -------------------------------------------------------------------------
   // Outputs
   // -------------------------------------------------------------------------
-  logic late_discard;
-
-  assign beat_ready   = state_r == S_DRAIN && i_dma_rsp.ready;
-  assign late_discard = state_r == S_CLOSE && status_r == ST_ABORTED && !discarded_r;
+  assign beat_ready = state_r == S_DRAIN && i_dma_rsp.ready;
 
   always_comb begin
     o_dma_req         = '0;
@@ -436,7 +412,7 @@ module wgx_capture
     o_dma_req.valid   = beat_valid && state_r == S_DRAIN;
     o_dma_req.data    = beat_data;
     o_dma_req.close   = state_r == S_CLOSE && status_r != ST_ABORTED;
-    o_dma_req.discard = early_discard || late_discard;
+    o_dma_req.discard = state_r == S_CLOSE && status_r == ST_ABORTED;
   end
 
   assign o_rsp.busy   = state_r != S_IDLE || done_r;
@@ -450,11 +426,13 @@ module wgx_capture
   // -------------------------------------------------------------------------
   logic region_open_r;
   logic aborted_r;
+  logic dma_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       region_open_r <= 1'b0;
       aborted_r     <= 1'b0;
+      dma_done_r    <= 1'b0;
     end else begin
       if (o_dma_req.open) begin
         region_open_r <= 1'b1;
@@ -466,6 +444,7 @@ module wgx_capture
       end else if (abort_now) begin
         aborted_r <= 1'b1;
       end
+      dma_done_r <= i_dma_rsp.done;
     end
   end
 
@@ -473,7 +452,7 @@ module wgx_capture
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_req.valid |-> region_open_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_req.open |-> !region_open_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aborted_r |-> !o_dma_req.valid);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.done |-> region_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.done |-> dma_done_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.arm |-> state_r == S_IDLE);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_req.valid |-> !o_dma_req.open && !o_dma_req.close);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == S_FREEZE |-> pre_taken_r + post_r <= PTR_W'(4096));
