@@ -492,11 +492,12 @@ It ends every armed or active command of every engine with status ABORTED,
 then retires every queued descriptor in queue order with status FLUSHED, then
 writes its own record with status DONE. An aborted command issues no new
 burst, and its record waits for the write responses of the bursts it had
-issued. For an aborted scope or histo the DMA grants no burst from the cycle
-in which the abort reaches the engines (w + 1 below), so with AWREADY high
-its last AW handshake is in cycle w + 1 at the latest. The ABORTED records are
-written in engine order (primary, capture, stream, histogram), then the
-FLUSHED records, then the abort's own.
+issued. For an aborted histo the DMA grants no burst from the cycle in which
+the abort reaches the engines (w + 1 below), so with AWREADY high its last AW
+handshake is in cycle w + 1 at the latest. The Scope section gives the bursts
+of an aborted scope. The ABORTED records are written in engine order
+(primary, capture, stream, histogram), then the FLUSHED records, then the
+abort's own.
 Descriptors pushed after the abort are not flushed and run as usual.
 
 A write to QUEUE_WORD7 is decided in cycle w, the last cycle before its B
@@ -786,7 +787,12 @@ with an empty ring. The record of an aborted scope still gives the drain
 window, or zero for both counts if the ring had not frozen, while LENGTH
 gives the bytes that reached memory. A scope meets its end in the cycle after
 the DMA takes the last beat of the drain window, and an abort that reaches
-the capture unit in that cycle or later leaves it DONE.
+the capture unit in that cycle or later leaves it DONE. An aborted scope
+discards its region once its ring has emptied. Until then the DMA can still
+grant a burst that is complete (DMA section) with the beats taken up to the
+abort cycle, but it grants no burst that waits for the close. A scope whose
+drain window fits in one burst that waits for the close therefore issues no
+burst after the abort.
 
 Stream
 ------
@@ -1186,13 +1192,13 @@ Engines
 The dispatcher drives each engine unit with an eng_cmd_t and takes back an
 eng_rsp_t, both in wgx_pkg. arm is a one-cycle pulse when a validated command
 is armed, and desc and tag hold from then until the unit reports done. abort
-is a one-cycle pulse. The capture and histogram units discard an open DMA
-region in the cycle of abort, so that none of their bursts is granted from
-then on. done is a one-cycle pulse after the unit has closed its DMA region
-and every burst of the command has its write response, with status, flags
-and the five result words of the record valid in that cycle. flags is ORed
-into record FLAGS bits 3:0. busy is high from the cycle after arm through
-the cycle of done.
+is a one-cycle pulse. The histogram unit discards an open DMA region in the
+cycle of abort, so that none of its bursts is granted from then on. done is
+a one-cycle pulse after the unit has closed its DMA region and every burst
+of the command has its write response, with status, flags and the five
+result words of the record valid in that cycle. flags is ORed into record
+FLAGS bits 3:0. busy is high from the cycle after arm through the cycle of
+done.
 
 The gate context carries, for the capture, stream and histogram engines, an
 own bit and the tag of the command that owns the gate. A unit takes a gate
