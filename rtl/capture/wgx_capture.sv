@@ -347,8 +347,8 @@ module wgx_capture
   logic    [  COUNT_W-1:0] ignored_add_r;
   logic    [  IGNORED_W:0] ignored_sum;
   logic                    counting;
+  logic                    frozen_r;
   ptr_t                    sent_r;
-  ptr_t                    sent_before;
   result_t                 result_r;
 
   assign counting = state_r == S_TAKE || state_r == S_POST || state_r == S_FREEZE ||
@@ -369,26 +369,30 @@ module wgx_capture
     if (!i_rst_n || i_cmd.arm) begin
       ignored_add_r <= '0;
       ignored_r     <= '0;
+      frozen_r      <= 1'b0;
       sent_r        <= '0;
     end else begin
       ignored_add_r <= ignored_add;
       ignored_r     <= ignored_sum[IGNORED_W] ? '1 : ignored_sum[IGNORED_W-1:0];
+      frozen_r      <= frozen_r || state_r == S_FREEZE;
       if (beat_valid && beat_ready) begin
         sent_r <= sent_r + 1'b1;
       end
     end
   end
 
-  assign sent_before = (sent_r < pre_taken_r) ? sent_r : pre_taken_r;
-
+  // The sample counts describe the drain window, whatever part of it an
+  // abort kept from memory. A scope aborted before the ring froze has none.
   // The ignored count settles one cycle after the drain, so it is taken
   // while the region closes.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_cmd.arm) begin
       result_r <= '0;
     end else if (state_r == S_CLOSE) begin
-      result_r[0] <= 32'(sent_before) << CYCLE_SHIFT;
-      result_r[1] <= 32'(sent_r - sent_before) << CYCLE_SHIFT;
+      if (frozen_r) begin
+        result_r[0] <= 32'(pre_taken_r) << CYCLE_SHIFT;
+        result_r[1] <= 32'(post_r) << CYCLE_SHIFT;
+      end
       result_r[3] <= 32'(lane_r);
     end else if (state_r == S_WAIT) begin
       result_r[2] <= 32'(ignored_r);
