@@ -490,9 +490,9 @@ flushes it.
 A descriptor with opcode abort never enters the queue and is never refused.
 It ends every armed or active command of every engine with status ABORTED,
 then retires every queued descriptor in queue order with status FLUSHED, then
-writes its own record with status DONE. An aborted command issues no new
-burst, and its record waits for the write responses of the bursts it had
-issued. For an aborted histo the DMA grants no burst from the cycle in which
+writes its own record with status DONE. An aborted command hands no further
+beat to the DMA, and its record waits for the write responses of the bursts
+that carry the beats it had handed over. For an aborted histo the DMA grants no burst from the cycle in which
 the abort reaches the engines (w + 1 below), so with AWREADY high its last AW
 handshake is in cycle w + 1 at the latest. The Scope section gives the bursts
 of an aborted scope. The ABORTED records are written in engine order
@@ -1329,8 +1329,8 @@ Two pushes back to back                       The second is accepted in cycle w 
 Two engines end in the same cycle             Records in engine order: primary, capture,
                                               stream, histogram
 Trigger while a scope fills post or drains    Ignored and counted in the record
-Abort while a scope drains into a stalled     Bursts already issued complete, no new burst,
-port                                          record ABORTED after their responses
+Abort while a scope drains into a stalled     Granted bursts complete, no further beat is
+port                                          taken, record ABORTED after their responses
 Abort and the last beat of a scope or histo   ABORTED if the abort reaches the unit in the
                                               cycle in which the DMA takes that beat or
                                               earlier, else DONE
