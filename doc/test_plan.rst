@@ -221,13 +221,16 @@ push_pop_timing              Aborts and pushes swept over cycles w' + 2 to w' + 
                              QUEUE_STATUS in cycle w and STATUS in cycle w + 1 show the state
                              before the request
 abort_end_timing             Aborts swept cycle by cycle across the end of a scope on the ADC
-                             probe (two beats in one burst) and of an ADC histogram over one
-                             gate (four bursts), with the AXI4 handshakes logged. An abort that
-                             reaches the dispatcher before the last write response ends the
-                             command ABORTED, one after its record burst leaves it DONE, the
-                             outcome changes once, an aborted scope issues no later burst, and
-                             each record gives LENGTH and ADDRESS of what was written, with
-                             scope samples that match LENGTH
+                             probe (two beats in one burst that waits for the close) and of an
+                             ADC histogram over one gate (four bursts), with the AXI4
+                             handshakes logged. The end cycle E of every point follows from the
+                             AW of the last burst. An abort that reaches the unit in cycle
+                             E - 1 or earlier must give ABORTED and a later one DONE, and the
+                             sweep holds both of these cycles. An aborted histogram issues no
+                             AW after cycle w + 1, and an aborted scope none after the abort.
+                             Each record gives LENGTH and ADDRESS of what reached memory, and a
+                             scope record gives its drain window (8 + 8 samples), which is zero
+                             in an aborted scope only while the ring has not frozen
 abort_measure_end            Aborts swept across the cycle in which a measure reaches its bits,
                              each with a read of CHECKED in cycle w + 2 (28 points) or w + 1 (13
                              points near the end). A read that holds the bits asks for DONE with

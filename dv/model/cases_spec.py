@@ -757,6 +757,11 @@ END_SWEEPS = {
 }
 END_BUSY = {"scope": 0x2, "histo": 0x8}
 
+# Last burst of a command: offset in the region, AW handshake after E. The
+# scope's 32-byte drain window ends short of a 256-byte boundary and of its
+# region, so its one burst waits for the close.
+LAST_BURST = {"scope": (0x000, 3), "histo": (0x300, 1)}
+
 
 def end_point(s, kind, info, gap, region, cookie):
     """Abort at x + gap, x a timed write a fixed number of cycles before the gate edge."""
@@ -780,9 +785,8 @@ def abort_end_timing(build_dir):
 
     A scope on the ADC probe triggers on a gate rise and drains two beats in
     one burst. A histogram of the ADC over one gate writes its bins in four
-    bursts after the gate falls. The last write response is the last event
-    either waits for. The AXI4 handshakes are logged, so the check places
-    every abort against that response and against the command's record burst.
+    bursts after the gate falls. The AXI4 handshakes are logged, so the check
+    finds the end of each command from the AW of its last burst.
     """
     bench = Bench()
     s = bench.script
@@ -812,7 +816,8 @@ def abort_end_timing(build_dir):
                           f"end_{kind}_{gap}.dump")
             s.wr("RING_RD", number + 2)
             plan.append({"kind": kind, "gap": gap, "cookie": cookie, "record": number,
-                         "region": base + region,
+                         "region": base + region, "rise": info.rise_cycle,
+                         "edge": info.rise_cycle if kind == "scope" else info.fall_cycle,
                          "samples": channel.LANES * (info.fall_cycle - info.rise_cycle)})
             number += 2
             previous = info
@@ -826,11 +831,21 @@ def abort_end_timing(build_dir):
     return finish(bench, build_dir)
 
 
-def bus_bursts(path):
-    """Bursts of a handshake log as [AW cycle, address, beats, B cycle]."""
+def cycle_of(name, offset):
+    return f"{name} {'-' if offset < 0 else '+'} {abs(offset)}"
+
+
+def bus_log(path):
+    """Bursts of a handshake log as [AW cycle, address, beats, B cycle], and the cycle of line 0.
+
+    Each log line gives the lines read before its edge, so stimulus line L
+    is sampled by the instance in cycle L plus the returned value.
+    """
     bursts = []
     responses = 0
+    origins = set()
     for fields in read_lines(path):
+        origins.add(int(fields[1]) - int(fields[2]) + 1)
         if fields[0] == "aw":
             bursts.append([int(fields[1]), int(fields[3], 16), int(fields[4]), None])
         elif fields[0] == "b":
@@ -838,128 +853,179 @@ def bus_bursts(path):
                 raise ValueError(f"B at cycle {fields[1]} before its AW")
             bursts[responses][3] = int(fields[1])
             responses += 1
-    return bursts
+    if len(origins) != 1:
+        raise ValueError(f"stimulus lines at {len(origins)} offsets from the cycle count")
+    return bursts, origins.pop()
 
 
-def judge_end(errors, kind, entry, where, record, edge, write, bursts, record_issue):
-    status = (record[0] >> 8) & 0xFF
-    opcode = scr.OPCODE[kind]
-    full = END_SWEEPS[kind][4]
-    written = 16 * sum(burst[2] for burst in bursts)
-    address = record[56] | ((record[57] & 0xFF) << 32)
-    if record[0] & 0xFFFF00FF != (entry["cookie"] << 16) | opcode:
-        errors.append(f"{where}: record head {record[0]:08x}")
-    if record[1] & 0xF07 or any(record[3:56]):
-        errors.append(f"{where}: record FLAGS or counters nonzero")
-    if bursts and record_issue is not None and record_issue <= max(b[3] for b in bursts):
-        errors.append(f"{where}: record issued in cycle w {record_issue - write:+d}, before "
-                      f"the last data response")
-    if record[58] != written or (written and address != entry["region"]):
-        errors.append(f"{where}: record LENGTH {record[58]} ADDRESS {address:x}, "
-                      f"{written} bytes written from {entry['region']:x}")
-    if kind == "scope" and 2 * (record[59] + record[60]) != record[58]:
-        errors.append(f"{where}: record gives {record[59]} + {record[60]} samples written "
-                      f"and LENGTH {record[58]}")
+def judge_scope(errors, where, record, point, end, rise):
+    write, own = point["write"], point["own"]
+    results = record[59:64]
+    if record[0] >> 8 & 0xFF == checker.STATUS["DONE"]:
+        if results != [8, 8, 0, 0, 0]:
+            errors.append(f"{where}: DONE record results {results}, expected [8, 8, 0, 0, 0]")
+        if record[58] != 2 * (results[0] + results[1]):
+            errors.append(f"{where}: DONE with LENGTH {record[58]} and {results[0]} + "
+                          f"{results[1]} samples")
+        return None
 
-    if status == checker.STATUS["DONE"]:
-        if written != full:
-            errors.append(f"{where}: DONE with {written} bytes written")
-        elif edge <= -2:
-            errors.append(f"{where}: DONE, but the abort reached the dispatcher in "
-                          f"cycle w + 1 = b {edge + 1:+d}, before the last write response")
-        if kind == "scope":
-            results = [8, 8, 0, 0, 0]
-        else:
-            results = [entry["samples"], 0, 1, 0, 0]
-        if record[59:64] != results:
-            errors.append(f"{where}: DONE record results {record[59:64]}, expected {results}")
-    elif status == checker.STATUS["ABORTED"]:
-        if record_issue is not None and record_issue <= write + 1:
-            errors.append(f"{where}: ABORTED, but its record was issued in cycle "
-                          f"w {record_issue - write:+d}")
-        late = [b[0] - write for b in bursts if b[0] >= write + 2]
-        if kind == "scope" and late:
-            errors.append(f"{where}: ABORTED, and a data burst was issued in cycle w +{late[0]}")
-    else:
-        errors.append(f"{where}: status {status}")
-    return status
+    late = [burst[0] - write for burst in own if burst[0] >= write + 1]
+    if late:
+        errors.append(f"{where}: ABORTED, and its burst was issued in cycle w + {late[0]}")
+    if results not in ([0, 0, 0, 0, 0], [8, 8, 0, 0, 0]):
+        errors.append(f"{where}: ABORTED record results {results}")
+        return None
+    frozen = results[0] != 0
+    if frozen and write + 1 < rise:
+        errors.append(f"{where}: drain window {results[0]} + {results[1]}, but the gate rise "
+                      f"was sampled only in cycle {cycle_of('w', rise - write)}")
+    if not frozen and write + 1 >= end - 1:
+        errors.append(f"{where}: drain window 0 + 0, but the DMA took its last beat in "
+                      f"cycle {cycle_of('w', end - 1 - write)}")
+    return frozen
+
+
+def judge_histo(errors, where, record, point, full_samples):
+    write, own = point["write"], point["own"]
+    results = record[59:64]
+    if record[0] >> 8 & 0xFF == checker.STATUS["DONE"]:
+        if results != [full_samples, 0, 1, 0, 0]:
+            errors.append(f"{where}: DONE record results {results}, expected "
+                          f"[{full_samples}, 0, 1, 0, 0]")
+        return
+
+    late = [burst[0] - write for burst in own if burst[0] > write + 1]
+    if late:
+        errors.append(f"{where}: ABORTED, and a burst was issued in cycle w + {late[0]}")
+    if results[1:] != [0, 1, 0, 0] or results[0] > full_samples:
+        errors.append(f"{where}: ABORTED record results {results}")
+    elif own and results[0] != full_samples:
+        errors.append(f"{where}: {results[0]} samples counted of {full_samples}, although "
+                      f"the readout had begun")
 
 
 @check("abort_end_timing")
 def check_end_sweeps(gen_dir, run_dir):
-    """Outcome of each abort against the command's last write response.
+    """Outcome of each abort against the cycle E in which the command meets its end.
 
-    An abort that reaches the dispatcher (cycle w + 1) before that response
-    must end the command ABORTED, and one after the command's record was
-    issued leaves it DONE. Between the two the outcome must change once.
+    E follows from the AW handshake of the command's last burst. An abort
+    that reaches the unit (cycle w + 1) in cycle E - 1 or earlier must end
+    the command ABORTED and one from cycle E on leaves it DONE.
     """
     errors = []
     with open(os.path.join(gen_dir, "end_plan.json")) as handle:
         plan = json.load(handle)
     try:
-        bursts = bus_bursts(os.path.join(run_dir, "end_bus.txt"))
+        bursts, origin = bus_log(os.path.join(run_dir, "end_bus.txt"))
         lines = {kind: read_lines(os.path.join(run_dir, f"end_{kind}.txt"))
                  for kind in END_SWEEPS}
     except (OSError, ValueError) as error:
         return [f"cannot read the run's logs: {error}"]
 
     for kind, sweep in END_SWEEPS.items():
+        size, full = sweep[3], sweep[4]
+        last_offset, aw_delay = LAST_BURST[kind]
         errors += read_errors(lines[kind], kind)
         entries = [entry for entry in plan if entry["kind"] == kind]
         if len(lines[kind]) != len(entries):
             errors.append(f"{kind}: {len(lines[kind])} aborts ran of {len(entries)}")
             continue
 
-        # Last write response of a complete command, from the start write x
+        # Bursts of each point, between its start write x and the next one
         points = []
-        offsets = set()
         starts = [int(line[1]) - entry["gap"] for entry, line in zip(entries, lines[kind])]
         for k, (entry, line) in enumerate(zip(entries, lines[kind])):
-            write = int(line[1])
             start = starts[k]
             stop = starts[k + 1] if k + 1 < len(starts) else float("inf")
-            own = [b for b in bursts if entry["region"] <= b[1] < entry["region"] + sweep[3]
-                   and start < b[0] < stop]
             slot = scr.RING_BASE + (entry["record"] % 64) * scr.RECORD_BYTES
-            records = [b for b in bursts if b[1] == slot and start < b[0] < stop]
-            points.append((entry, write, start, int(line[3], 16), own, records))
-            if 16 * sum(b[2] for b in own) == sweep[4] and all(b[3] for b in own):
-                offsets.add(max(b[3] for b in own) - start)
-        if len(offsets) != 1:
-            errors.append(f"{kind}: last write response at x + {sorted(offsets)}, not one offset")
-            continue
-        response = offsets.pop()
+            points.append({
+                "entry": entry,
+                "write": int(line[1]),
+                "status": int(line[3], 16),
+                "edge": origin + entry["edge"],
+                "own": [b for b in bursts if entry["region"] <= b[1] < entry["region"] + size
+                        and start < b[0] < stop],
+                "records": [b for b in bursts if b[1] == slot and start < b[0] < stop],
+            })
 
-        outcomes = []
-        for entry, write, start, status_read, own, records in points:
-            edge = write - (start + response)
-            where = f"{kind} abort at gap {entry['gap']} (w = b {edge:+d})"
-            image = scr.read_image(os.path.join(run_dir, f"end_{kind}_{entry['gap']}.dump"))
-            if any(word is None for word in image):
+        # E from the last burst, as an offset from the gate edge
+        offsets = set()
+        for point in points:
+            for burst in point["own"]:
+                if burst[1] == point["entry"]["region"] + last_offset:
+                    offsets.add(burst[0] - aw_delay - point["edge"])
+        if len(offsets) != 1:
+            errors.append(f"{kind}: E at gate edge + {sorted(offsets)}, not one offset")
+            continue
+        end_offset = offsets.pop()
+
+        reached = set()
+        aborted_frozen = []
+        counts = {"DONE": 0, "ABORTED": 0}
+        for point in points:
+            entry, write = point["entry"], point["write"]
+            end = point["edge"] + end_offset
+            reached.add(write + 1 - end)
+            where = f"{kind} gap {entry['gap']} (w + 1 = {cycle_of('E', write + 1 - end)})"
+            path = os.path.join(run_dir, f"end_{kind}_{entry['gap']}.dump")
+            record = scr.read_image(path) if os.path.exists(path) else [None]
+            if any(word is None for word in record):
                 errors.append(f"{where}: record not written whole")
                 continue
-            if not records:
+
+            # Record head, flags, length and issue
+            status = record[0] >> 8 & 0xFF
+            expected = "DONE" if write + 1 >= end else "ABORTED"
+            counts[expected] += 1
+            if status != checker.STATUS[expected]:
+                errors.append(f"{where}: status {status}, {expected} expected")
+            if record[0] & 0xFFFF00FF != (entry["cookie"] << 16) | scr.OPCODE[kind]:
+                errors.append(f"{where}: record head {record[0]:08x}")
+            if record[1] & 0xF07 or any(record[3:56]):
+                errors.append(f"{where}: record FLAGS or counters nonzero")
+            written = 16 * sum(burst[2] for burst in point["own"])
+            address = record[56] | ((record[57] & 0xFF) << 32)
+            if record[58] != written or (written and address != entry["region"]):
+                errors.append(f"{where}: record LENGTH {record[58]} ADDRESS {address:x}, "
+                              f"{written} bytes written from {entry['region']:x}")
+            if status == checker.STATUS["DONE"] and written != full:
+                errors.append(f"{where}: DONE with {written} bytes written")
+            if not point["records"]:
                 errors.append(f"{where}: no record burst")
-            status = judge_end(errors, kind, entry, where, image, edge, write, own,
-                               records[0][0] if records else None)
+            elif point["own"] and point["records"][0][0] <= max(b[3] for b in point["own"]):
+                errors.append(f"{where}: record issued before the last data response")
+            elif status == checker.STATUS["ABORTED"] and point["records"][0][0] <= write + 1:
+                errors.append(f"{where}: ABORTED, but its record was issued in cycle "
+                              f"{cycle_of('w', point['records'][0][0] - write)}")
+
+            # Results and bursts after the abort
+            if kind == "scope":
+                frozen = judge_scope(errors, where, record, point, end,
+                                     origin + entry["rise"])
+                if frozen is not None:
+                    aborted_frozen.append((write + 1 - end, frozen))
+            else:
+                judge_histo(errors, where, record, point, entry["samples"])
 
             # STATUS in cycle w + 1 is the state before the abort
-            if edge <= -2 and not status_read & END_BUSY[kind]:
+            if expected == "ABORTED" and not point["status"] & END_BUSY[kind]:
                 errors.append(f"{where}: busy bit clear in cycle w + 1")
-            if status_read & 0x8F & ~END_BUSY[kind]:
-                errors.append(f"{where}: STATUS {status_read:02x} in cycle w + 1")
-            outcomes.append((edge, status))
+            if point["status"] & 0x8F & ~END_BUSY[kind]:
+                errors.append(f"{where}: STATUS {point['status']:02x} in cycle w + 1")
 
-        statuses = [status for _, status in outcomes]
-        done = checker.STATUS["DONE"]
-        if done not in statuses or checker.STATUS["ABORTED"] not in statuses:
-            errors.append(f"{kind}: the sweep did not cross the end")
-            continue
-        first = statuses.index(done)
-        if any(status != done for status in statuses[first:]):
-            errors.append(f"{kind}: an abort ended a command that an earlier abort left DONE")
-        print(f"check_case: {kind} write response at x + {response}, ABORTED up to "
-              f"w = b {outcomes[first - 1][0]:+d}, DONE from w = b {outcomes[first][0]:+d}")
+        if not {-1, 0} <= reached:
+            errors.append(f"{kind}: no abort reaches the unit in cycle E - 1 and in cycle E")
+        summary = (f"check_case: {kind} E at gate edge + {end_offset}, last AW at E + {aw_delay}, "
+                   f"{counts['ABORTED']} ABORTED and {counts['DONE']} DONE expected")
+        if aborted_frozen:
+            frozen = [cycle for cycle, flag in aborted_frozen if flag]
+            if frozen and not all(flag for cycle, flag in aborted_frozen if cycle > frozen[0]):
+                errors.append(f"{kind}: the drain window of an aborted scope is lost again "
+                              f"after w + 1 = {cycle_of('E', frozen[0])}")
+            if frozen:
+                summary += (f", drain window in ABORTED records from "
+                            f"w + 1 = {cycle_of('E', frozen[0])}")
+        print(summary)
     return errors
 
 
