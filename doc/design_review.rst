@@ -99,7 +99,7 @@ or a proof under dv/formal. Section 3 gives the state of each of them.
        timing_high_fast at the ports through the timing probe (worst
        0.014 T); timing_loop (0 of 27 gates above 0.03 T, worst 0.028 T at
        3.6 Gb/s); timing_phase_sweep (1 of 27 above 0.03 T, 0.0330 T at
-       2.56 Gb/s, a known failure); timing_residual_sweep (19 of 216 above
+       2.56 Gb/s, a known failure); timing_residual_sweep (15 of 216 above
        0.03 T, worst 0.074 T at 3.6 Gb/s, a known failure). The margin is
        of the order of the zero-phase start's noise, so the target is not
        met in every gate
@@ -489,7 +489,7 @@ known issues.
      - ``make test-unit T=timing_phase_sweep``
    * - timing_residual_sweep
      - unit bench
-     - fails in both simulators (known failure, 19 of 216 gates)
+     - fails in both simulators (known failure, 15 of 216 gates)
      - ``make test-unit T=timing_residual_sweep``
    * - detector_stream
      - unit bench
