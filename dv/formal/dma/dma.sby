@@ -1,31 +1,32 @@
-# Bounded proof of the DMA port rules, the stream priority, the discard and
-# the capture drain, at 16-beat client buffers (32 in task deep) and a
-# 16-cycle capture ring. Every client beat carries its client, region and
-# beat number, so each written beat is checked against where it came from.
-#   bmc_*    one free client with discard (stream, the client in the capture
-#            slot, histogram, averager or record), free windows below
-#            64 KiB of up to 8 KiB, depth 20
-#   capture  the capture unit alone as client 1, free windows, port and
-#            resets, depth 26
-#   deep_*   fixed 4 KiB windows, an always ready port, streaming stream,
-#            histogram, averager and record clients with free discard and
-#            the capture, depth 40, which holds eight outstanding bursts and
-#            full 16-beat bursts. The port rules, the region check, the
-#            beat source check, the discard checks and the done and
-#            capture checks run as five tasks. All checks in one task did
-#            not pass step 32 in 840 s. The region and beat source checks
-#            in one task took 630 s at a load of about 10 and were stopped
-#            in step 37 at 1,800 s at a load of 32. Apart, the region check
-#            took 140 to 160 s and the beat source check 280 to 320 s at a
-#            load of 4 to 12. The beat source check of the averager alone
-#            took as long as that of all clients, so it is not split by
-#            client.
-#   cover    the covers that show those states in the deep setting, and a
-#            discard with bursts outstanding, depth 40
+# ---------------------------------------------------------------------------
+# dma.sby  Bounded proofs of the DMA and capture drain
+# ---------------------------------------------------------------------------
+# Depth 40 of the deep and cover tasks reaches eight outstanding bursts and
+# full 16-beat bursts.
+#
 # With all five clients free at once, ABC bmc3 needed about twice the time
-# for each further step and passed step 13 only after ten minutes, so the
-# free clients are checked one at a time. Rules between clients are checked
-# in the deep tasks.
+# for each further step and passed step 13 only after ten minutes. The free
+# clients are therefore checked one at a time (bmc_*), and the rules between
+# clients in the deep tasks.
+#
+# Each check group of the wrapper (GROUP) is a deep task of its own, because
+# all deep checks in one task did not pass step 32 in 840 s. The region and
+# beat source checks in one task were stopped in step 37 at 1,800 s at a
+# load of 32.
+#
+# The beat source and done groups took up to 1,664 s and 1,791 s in a CI run
+# at a load of about 25, so each is split into a head task of steps 0 to 35
+# and a tail task of steps 36 to 39 (skip 36). The tail does not assume the
+# checks of the skipped steps, so the pair checks at least what one task of
+# depth 40 checks. At load averages of 2 to 14 the head and tail tasks took
+# 171 to 280 s, against 349 s and 262 s for the whole groups at 3 to 20.
+#
+# A split by property gains little here. The beat source check of the
+# averager alone took as long as that of all clients, its beat number field
+# alone took 245 to 358 s against 349 s for the whole check, and the done
+# accounting alone took 231 to 280 s against 262 s with the capture drain
+# checks.
+
 [tasks]
 bmc_stream bmc
 bmc_capture bmc
@@ -33,11 +34,13 @@ bmc_histo bmc
 bmc_average bmc
 bmc_record bmc
 capture
-deep_port deep
-deep_region deep
-deep_source deep
-deep_discard deep
-deep_done deep
+deep_port deep whole
+deep_region deep whole
+deep_source_head deep head
+deep_source_tail deep tail
+deep_discard deep whole
+deep_done_head deep head
+deep_done_tail deep tail
 cover
 
 [options]
@@ -46,7 +49,10 @@ bmc: depth 20
 capture: mode bmc
 capture: depth 26
 deep: mode bmc
-deep: depth 40
+whole: depth 40
+head: depth 36
+tail: depth 40
+tail: skip 36
 cover: mode cover
 cover: depth 40
 cover: vcd off
@@ -69,9 +75,11 @@ rename wgx_dma_formal_core wgx_dma_formal_checked
 ~deep: read_slang wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 deep_port: read_slang -G GROUP=1 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 deep_region: read_slang -G GROUP=2 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
-deep_source: read_slang -G GROUP=5 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_source_head: read_slang -G GROUP=5 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_source_tail: read_slang -G GROUP=5 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 deep_discard: read_slang -G GROUP=4 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
-deep_done: read_slang -G GROUP=3 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_done_head: read_slang -G GROUP=3 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
+deep_done_tail: read_slang -G GROUP=3 wgx_pkg.sv wgx_dma_formal_pkg.sv wgx_dma_formal.sv --top wgx_dma_formal
 delete =wgx_dma_formal_core
 rename wgx_dma_formal_checked wgx_dma_formal_core
 hierarchy -top wgx_dma_formal
