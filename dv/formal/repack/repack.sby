@@ -1,3 +1,11 @@
+# ---------------------------------------------------------------------------
+# repack.sby  Sample order and conservation proofs of the repacker
+# ---------------------------------------------------------------------------
+# The bmc task is not split by property. In trial runs with the lane checks
+# or the pass check alone, ABC bmc3 took two to nine times as long as the
+# whole task to reach the same step. Yices 2, Bitwuzla, btormc and bmc3 with
+# CaDiCaL were not faster than bmc3 on the whole task either.
+
 [tasks]
 bmc
 prove
