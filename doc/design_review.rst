@@ -541,9 +541,7 @@ known issues.
      - ``make formal``
    * - dma proof
      - proof
-     - bmc, capture, deep_port, deep_done and cover tasks pass. Task
-       deep_beats fails, it reached the 840 s limit in step 38 of 40 with
-       steps 0 to 37 clean
+     - pass, all 14 tasks, bounded at 20 to 40 cycles
      - ``make formal``
    * - checker proof
      - proof
