@@ -1168,15 +1168,20 @@ shows.
 ============================= ==========================================
 Figure                        Value
 ============================= ==========================================
-Worst slack                   +33.0 ps
-Worst path                    pick_second_r to the angle stage (window
-                              sums)
-Next paths                    +49.1 ps offset sub-filter total, +53.1 ps
-                              integ_r to the NCO period, +54.0 ps first
-                              Horner stage, +58.9 ps early turns to
-                              residual_t_r (early move and e2 P)
-Cells                         100,370, of them 14,627 registers
+Worst slack                   +69.6 ps
+Worst path                    first_negative_r to the drift sum (exact
+                              load)
+Next paths                    +76.4 ps turns product to residual_t_r,
+                              +81.1 ps role_r to the window sums, +94.4 ps
+                              main sub-filter output, +95.1 ps offset
+                              sub-filter total
+Cells                         100,491, of them 14,622 registers
 ============================= ==========================================
+
+The table is of the final sources, in which the exact load counts the
+blocks ahead of the NCO from their valid flags. That count has +413 ps of
+its own, and the run before it gave +33.0 ps on pick_second_r to the angle
+stage.
 
 Every product of the zero-phase start now ends in a register of its own
 (see Zero-Phase Start), from the Booth multiply-add and prefix adder of the
