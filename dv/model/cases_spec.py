@@ -393,6 +393,18 @@ SWEEP_COARSE = (150, 200, 400, 450)
 SWEEP_FINE = tuple(range(280, 304))
 
 
+# A PRBS7 measure of half the checked bits of a gate, with its model and the
+# line of its ending bit's samples
+def measure_end(bench, times, info):
+    checked = bench.checked_per_gate("prbs7", "epr4", [info])[0]
+    bits = checked // 2
+    model = bench.measure_model("prbs7", "epr4", bits, [info])
+    probe = checker.Measure(bench.setup, "prbs7", "epr4", 0)
+    probe.gate(bench.detected(info))
+    first_checked = info.data_bit + (probe.counter("BITS") - checked)
+    return bits, model, int(times[first_checked + bits - 1] // channel.LANES)
+
+
 def abort_sweep(bench, build_dir):
     s = bench.script
     offsets = sorted(SWEEP_COARSE + SWEEP_FINE)
@@ -405,13 +417,7 @@ def abort_sweep(bench, build_dir):
     s.wr("CONTROL", 1)
     s.play()
     for k, (offset, info) in enumerate(zip(offsets, infos)):
-        checked = bench.checked_per_gate("prbs7", "epr4", [info])[0]
-        bits = checked // 2
-        model = bench.measure_model("prbs7", "epr4", bits, [info])
-        probe = checker.Measure(bench.setup, "prbs7", "epr4", 0)
-        probe.gate(bench.detected(info))
-        first_checked = info.data_bit + (probe.counter("BITS") - checked)
-        end_line = int(times[first_checked + bits - 1] // channel.LANES)
+        bits, model, end_line = measure_end(bench, times, info)
         cookie = 0x640 + k
         if k:
             s.wait_line(infos[k - 1].fall_cycle + DRAIN_CYCLES // 3)
@@ -1061,13 +1067,7 @@ def abort_measure_end(build_dir):
     plan = []
     checked_low = scr.REG["COUNTER0"] + 8 * checker.COUNTER["CHECKED"]
     for k, ((offset, read), info) in enumerate(zip(points, infos)):
-        checked = bench.checked_per_gate("prbs7", "epr4", [info])[0]
-        bits = checked // 2
-        model = bench.measure_model("prbs7", "epr4", bits, [info])
-        probe = checker.Measure(bench.setup, "prbs7", "epr4", 0)
-        probe.gate(bench.detected(info))
-        first_checked = info.data_bit + (probe.counter("BITS") - checked)
-        end_line = int(times[first_checked + bits - 1] // channel.LANES)
+        bits, model, end_line = measure_end(bench, times, info)
         cookie = 0x300 + k
         if k:
             s.wait_line(infos[k - 1].fall_cycle + DRAIN_CYCLES // 3)
