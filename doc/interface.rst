@@ -487,17 +487,17 @@ wait_index is set. While a record is being assembled or waits for ring space,
 no command is popped, so such a command stays queued and an abort in that time
 flushes it.
 
-A descriptor with opcode abort never enters the queue and is never refused.
-It ends every armed or active command of every engine with status ABORTED,
-then retires every queued descriptor in queue order with status FLUSHED, then
+A descriptor with opcode abort never enters the queue and is never refused. It
+ends every armed or active command of every engine with status ABORTED, then
+retires every queued descriptor in queue order with status FLUSHED, then
 writes its own record with status DONE. An aborted command hands no further
 beat to the DMA, and its record waits for the write responses of the bursts
-that carry the beats it had handed over. For an aborted histo the DMA grants no burst from the cycle in which
-the abort reaches the engines (w + 1 below), so with AWREADY high its last AW
-handshake is in cycle w + 1 at the latest. The Scope section gives the bursts
-of an aborted scope. The ABORTED records are written in engine order
-(primary, capture, stream, histogram), then the FLUSHED records, then the
-abort's own.
+that carry the beats it had handed over. For an aborted histo the DMA grants
+no burst from the cycle in which the abort reaches the engines (w + 1 below),
+so with AWREADY high its last AW handshake is in cycle w + 1 at the latest.
+The Scope section gives the bursts of an aborted scope. The ABORTED records
+are written in engine order (primary, capture, stream, histogram), then the
+FLUSHED records, then the abort's own.
 Descriptors pushed after the abort are not flushed and run as usual.
 
 A write to QUEUE_WORD7 is decided in cycle w, the last cycle before its B
