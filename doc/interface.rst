@@ -152,7 +152,7 @@ Offset   Name             Access Reset           Description
 0x114    TR_STEP          RW     0x20000000      NCO step
 0x118    TR_GAIN          RW     0x10060E06      Loop gains
 0x11C    TR_ACQ           RW     0x00010100      Acquisition length, zero-phase start enable
-0x120    TR_ZPS           RW     0x06030008      Zero-phase start windows
+0x120    TR_FIT           RW     0x01000008      Zero-phase start fit span
 0x124    TR_OFFSET        RW     0               Offset stream phase
 0x128    TR_GEAR          RW     0x00000400      End of the low-SNR gear
 0x130    EQ_TAP0..9       RW     see below       Equalizer taps, one a word
@@ -168,12 +168,14 @@ Offset   Name             Access Reset           Description
 0x18C    CHK_LOCK_BITS    RW     100000          Data bits without lock before LOCK_FAIL
 0x190    EVENT_GAP        RW     4               Bits 4:0 correct bits that end an event
 0x194    USER_LEN         RW     4096            Bits 12:0 user pattern length in bits
-0x198    DEFAULTS         RW     0x00000013      Pattern, target and adaptation of gates
-                                                 without a measure or average
+0x198    DEFAULTS         RW     0x00000013      Pattern, target, adaptation and detector
+                                                 mode of gates without a measure or average
+0x19C    NP_TAPS          RW     0               Noise predictor taps
+0x1A0    NP_CTRL          RW     0x00000800      Noise predictor adaptation
 0x200    DMA windows      RW     0               Five windows of 16 bytes each
 0x250    RING_WR          RO     0               Records written
 0x254    RING_RD          RW     0               Records consumed by the host
-0x300    Counters         RO     0               26 counters of 48 bits, 8 bytes each
+0x300    Counters         RO     0               27 counters of 48 bits, 8 bytes each
 0x800    USER_PATTERN     WO     not reset       128 words, 4,096 pattern bits
 ======== ================ ====== =============== ===========================================
 
@@ -247,9 +249,9 @@ TR_GAIN       20:16   kp_trk           Proportional gain during tracking
 TR_GAIN       28:24   ki_trk           Integral gain during tracking
 TR_ACQ        15:0    acq_len          T-samples from gate start with acquisition gains
 TR_ACQ        16      zps_enable       Zero-phase start runs at gate start
-TR_ZPS        11:0    zps_start        First window starts this many T after gate start
-TR_ZPS        19:12   zps_len          Window length in T, a multiple of 4
-TR_ZPS        31:20   zps_spacing      Second window starts this many T after the first
+TR_FIT        11:0    fit_start        First fit window starts this many T-samples after
+                                       gate start
+TR_FIT        25:16   fit_len          T-samples covered by the fit, in windows of 16
 TR_OFFSET     15:0    phase_offset     Signed offset stream phase, 65,536 is one T
 TR_OFFSET     17:16   offset_quarter   Offset stream at offset_quarter * T/4 when no average
                                        command sets it
@@ -276,6 +278,12 @@ USER_LEN      12:0    user_len         User pattern length, 1 to 4,096 bits
 DEFAULTS      2:0     default_pattern  Pattern of gates that no measure or average owns
 DEFAULTS      5:4     default_target   Target of those gates
 DEFAULTS      8       default_eq_adapt LMS adapts in those gates
+DEFAULTS      9       default_det_mode Detector mode of those gates, 0 ML, 1 NP
+NP_TAPS       8:0     np_taps[0]       Signed predictor tap p1, 128 is 1.0
+NP_TAPS       24:16   np_taps[1]       Signed predictor tap p2, 128 is 1.0
+NP_CTRL       0       np_adapt         Predictor taps adapt in NP gates
+NP_CTRL       1       np_freeze        Predictor taps do not adapt
+NP_CTRL       12:8    np_mu_shift      Predictor step is 2^-np_mu_shift of one tap unit
 ============= ======= ================ =====================================================
 
 DMA Windows and Record Ring
@@ -339,7 +347,11 @@ i    Name         Counts
 8    ENERGY       Sum of yhat^2 over checked bits
 9    MSE          Sum of e^2 over checked bits
 10+k EVENT_k+1    Error events of length k+1 (k = 0 to 14), 16 or more at k = 15
+26   PRED_ERR     Sum of eps^2 over checked bits (section 8.4)
 ==== ============ ==================================================
+
+Counters 0 to 25 form the counter block of every record. PRED_ERR is read
+live here and reaches the record in the measure's result words.
 
 A read of the low word returns bits 31:0 and captures bits 47:32 of the same
 counter. A following read of that counter's high word returns the captured
@@ -407,8 +419,8 @@ Bits    Field           Meaning
 ======= =============== =======================================================
 
 The measure and average commands share word 1, listed below. The pattern,
-target and eq_adapt fields of these two commands also set the sample path of
-the gates they own.
+target, eq_adapt and det_mode fields of these two commands also set the
+sample path of the gates they own.
 
 ======= =============== =======================================================
 Bits    Field           Meaning
@@ -417,6 +429,7 @@ Bits    Field           Meaning
                         5 PRBS31, 6 user pattern
 5:4     target          0 PR4, 1 EPR4, 2 custom
 8       eq_adapt        1 LMS adapts the taps, 0 taps fixed
+9       det_mode        Detector mode, 0 ML, 1 NP (noise-predictive)
 ======= =============== =======================================================
 
 The remaining words of each command are listed below. Words not listed are
@@ -861,15 +874,14 @@ Source  Name           Samples of an owned gate
 ======= ============== ================================================
 
 Sources 2 to 4 count every T-sample that the timing unit emits in the gate,
-from the first one on. The T-samples before the zero-phase start's load are
-counted too. They are taken at the free-running phase, with the NCO stepping
-by nco_step from the gate's first input sample, and their e is formed against
-the detector's decisions, because the checker has not locked yet. These
-samples widen the distributions of a short gate, so a histogram of the
-settled path needs gates that are long against the zero-phase start. The
-Sample Path Arithmetic document gives the T-sample at which the load lands.
-Because the load may add or drop one T-sample, the count of a gate can
-differ by one from the bit cells it covers.
+from the first one on. The T-samples of the zero-phase start's fit are
+counted too. Up to the third window they are taken at the free-running
+phase, with the NCO stepping by nco_step from the gate's first input sample,
+and their e is formed against the detector's decisions, because the checker
+has not locked yet. These samples widen the distributions of a short gate,
+so a histogram of the settled path needs gates that are long against the
+zero-phase start. Because the fit's corrections may add or skip T-instants,
+the count of a gate can differ from the bit cells it covers.
 
 After its last gate the unit writes the 256 bins, bin b at byte 4b, as 1,024
 bytes into the region and ends with DONE. The bins are clear again before the
@@ -898,7 +910,8 @@ Words    Name         Content
                       bit 2 slip unresolved, bit 3 no peak,
                       bits 11:8 descriptor error cause
 2        SEQUENCE     Record number (RING_WR value it is written at)
-3        SATURATED    Bit i set if counter i saturated
+3        SATURATED    Bit i set if counter i saturated, bit 26 for
+                      PRED_ERR
 4..55    COUNTERS     Counters 0 to 25 in the order of section 5.4,
                       two words each
 56, 57   ADDRESS      First address written, bits 39:0
@@ -918,7 +931,11 @@ listed below.
 =========== ======= ===========================================================
 Command     Word    Result
 =========== ======= ===========================================================
-measure     59..63  Zero
+measure     59      Bit 0 det_mode of the measure
+measure     60      Predictor taps in force at the end, p1 in bits 8:0 and
+                    p2 in bits 24:16
+measure     61, 62  PRED_ERR, 48 bits
+measure     63      Zero
 average     59      Peak value H, signed, in the units of h
 average     60      Peak time tp in T, signed, 16 fraction bits
 average     61      PW50/T, unsigned, 16 fraction bits
@@ -991,10 +1008,32 @@ The front end removes the DC offset, corrects the asymmetry and scales the
 input with a gain that its loop sets on the preamble during agc_cycles
 cycles from gate start and then holds for the rest of the gate. The timing
 unit emits T-samples only while the gate is open, from the first sample of
-the gate. Within the zero-phase start windows it may move the NCO phase, so
-the bit count of the preamble can differ by one from the written one. After
-the second window it never drops or repeats a T-sample. The arithmetic of the
-loops is given in the Sample Path Arithmetic document.
+the gate. The arithmetic of the loops is given in the Sample Path Arithmetic
+document.
+
+With zps_enable set, the zero-phase start fits a line of phase against
+T-sample index over the preamble and corrects the NCO after every window.
+The T-samples from fit_start on are cut into N consecutive windows of 16,
+with N = fit_len / 16 rounded down and at most 32. Each window gives the
+phase of the preamble tone, to which the correction in force is added back,
+weighted by the count of the window's T-samples that each correction moved.
+After each window from the third on, the unit moves the NCO phase to the
+line's value and sets the NCO step to its slope, clamped to +-0.2 % of
+nco_step. A correction that would place a T-instant before the start of its
+cycle is applied one T later, so the gate skips one T-instant. A window whose
+tone is too weak for a phase (an erased preamble) enters no sum and is
+followed by no correction, so a gate without three usable windows keeps the
+free-running phase. The loop filter runs from the cycle after the last
+window's correction, with acquisition gains up to T-sample acq_len. A
+correction moves the T-samples from at most 10 cycles after the cycle that
+holds its window's last T-sample. A gate that ends inside the fit ends it,
+and nothing of the fit carries into the next gate.
+
+The corrections may add or skip T-instants, so the number of T-samples up to
+the last window can differ from the bit cells they cover. After the last
+correction the timing unit never drops or repeats a T-sample. For a preamble
+of 300 bits from gate start, the Sample Path Arithmetic document gives the
+fit_start and fit_len for 1.92, 2.7 and 3.6 Gb/s.
 
 The offset stream carries the interpolated, unequalized readback at the main
 T-instant plus offset_quarter * T/4 plus phase_offset, with the same count
@@ -1036,7 +1075,54 @@ carry over between the gates of one measure or average command.
 The detector is a maximum-likelihood sequence detector for the target over
 sliding windows of 128 bits, deciding 64 bits per window. Its output block
 leaves DET_LATENCY cycles after the input block, with the same count and
-flags.
+flags, in both detector modes.
+
+Noise-Predictive Detection
+--------------------------
+
+A gate's detector mode is the det_mode of the measure or average that owns
+it, and default_det_mode in other gates. ML mode is the detector of section
+8.3. In NP mode the detector is a noise-predictive maximum-likelihood
+detector of predictor order 2. Each window is whitened with one pair of
+predictor taps p1, p2,
+
+  z(k) = y(k) - p1 y(k-1) - p2 y(k-2),
+
+with y(k) = 0 for k < 0, and decided against the whitened target
+h = (g0, g1, g2, g3) * (1, -p1, -p2), whose six taps make a sample's ideal
+value depend on bits k to k - 5. The detector keeps the eight states of
+bits k - 1 to k - 3 and, for each state, the two older bits of its survivor
+path. The taps of a window are those in force in the cycle in which its
+engine starts it, and the window keeps them and their levels to its end.
+Taps that change while engines hold windows of two gates, or a mode that
+changes between gates, therefore never mix within a window. The quantization,
+metric widths and tie rules are given in the Block Viterbi Detector document.
+With p1 = p2 = 0 the NP mode decides as the ML mode does.
+
+The predictor taps are loaded from NP_TAPS at the first gate of every
+measure or average command and at every gate that no such command owns, in
+the same cycles as the equalizer taps. They adapt in a gate of NP mode while
+np_adapt is set and np_freeze is clear, and the adapted taps carry over
+between the gates of one command. Adaptation uses the equalizer error e(k)
+of every T-sample of the gate, in the blocks in which the error stage forms
+it (e(k) = 0 for k < 0). With taps p1, p2 in units of 1/128, the prediction
+error is
+
+  eps(k) = e(k) - floor((p1 e(k-1) + p2 e(k-2)) / 128)
+
+and once per block, after the block's last lane, each tap takes a sign-LMS
+step over the block's lanes 0 to count - 1, with sgn(0) = 0:
+
+  D(i)   = sum over k of sgn(eps(k)) * e(k - i),      i = 1, 2
+  acc(i) = sat(acc(i) + floor(D(i) * 2^16 / 2^np_mu_shift))
+  p(i)   = floor(acc(i) / 2^16)
+
+Each tap is kept in a 25-bit accumulator with 16 fraction bits below the tap
+unit, loaded as p(i) * 2^16, and saturated at -256 * 2^16 and 256 * 2^16 - 1,
+so p(i) stays within -2.0 to 1.992. PRED_ERR sums eps(k)^2 over the checked
+bits of measured gates, with eps(k) formed from the taps of its block. In
+gates of ML mode eps(k) = e(k), so PRED_ERR adds what MSE adds. The record of a measure
+carries its mode, the taps in force when it ends and PRED_ERR.
 
 Sync Mark
 ---------

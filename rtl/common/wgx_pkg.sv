@@ -32,6 +32,10 @@ package wgx_pkg;
   localparam int PHASE_W = 34;
   localparam int MU_W = 10;
 
+  // Noise predictor taps, 128 is 1.0
+  localparam int NP_TAP_W = 9;
+  localparam int NP_TAP_FRAC_W = 7;
+
   // -------------------------------------------------------------------------
   // Fixed latencies
   // -------------------------------------------------------------------------
@@ -90,6 +94,7 @@ package wgx_pkg;
   typedef logic signed [YHAT_W-1:0] yhat_t;
   typedef logic signed [ERR_W-1:0] err_t;
   typedef logic [CNT_W-1:0] cnt_t;
+  typedef logic signed [NP_TAP_W-1:0] np_tap_t;
 
   // Front end output, one cycle of eight input samples
   typedef struct packed {
@@ -228,6 +233,11 @@ package wgx_pkg;
     TGT_CUSTOM = 2'd2
   } target_e;
 
+  typedef enum logic {
+    DET_ML = 1'b0,
+    DET_NP = 1'b1
+  } det_mode_e;
+
   typedef enum logic [7:0] {
     ST_DONE        = 8'd0,
     ST_ABORTED     = 8'd1,
@@ -272,7 +282,8 @@ package wgx_pkg;
 
   // Word 1 of measure and average
   typedef struct packed {
-    logic [22:0] reserved_hi;
+    logic [21:0] reserved_hi;
+    det_mode_e   det_mode;
     logic        eq_adapt;
     logic [1:0]  reserved_mid;
     target_e     target;
@@ -314,6 +325,11 @@ package wgx_pkg;
     logic                    eq_freeze;
     logic [9:0]              target_gain;
     tgt_t [TGT_TAPS-1:0]     custom_target;
+    // noise predictor
+    np_tap_t [1:0]           np_taps;
+    logic                    np_adapt;
+    logic                    np_freeze;
+    logic [4:0]              np_mu_shift;
     // sync
     logic [SYNC_W-1:0]       sync_mark;
     logic [4:0]              sync_tolerance;
@@ -331,6 +347,7 @@ package wgx_pkg;
     pattern_e                default_pattern;
     target_e                 default_target;
     logic                    default_eq_adapt;
+    det_mode_e               default_det_mode;
     // statistics
     logic [4:0]              event_gap;
   } setup_t;
@@ -360,6 +377,7 @@ package wgx_pkg;
     pattern_e                    pattern;
     target_e                     target_sel;
     logic                        eq_adapt;
+    det_mode_e                   det_mode;
     tgt_t [TGT_TAPS-1:0]         target;
     logic [CNT_W-1:0]            bits_limit;
     setup_t                      setup;
@@ -382,6 +400,11 @@ package wgx_pkg;
   localparam int NUM_COUNTERS = CNT_EVENT_1 + EVENT_CLASSES;
 
   typedef cnt_t [NUM_COUNTERS-1:0] counters_t;
+
+  // Prediction-error sum, read live as counter 26 and carried in the
+  // measure's result words, outside the record's counter block
+  localparam int CNT_PRED_ERR = NUM_COUNTERS;
+  localparam int NUM_LIVE_COUNTERS = NUM_COUNTERS + 1;
 
   // Per-gate summary from statistics to the dispatcher
   typedef struct packed {
@@ -493,6 +516,8 @@ package wgx_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_EVENT_GAP = 12'h190;
   localparam logic [AXIL_ADDR_W-1:0] REG_USER_LEN = 12'h194;
   localparam logic [AXIL_ADDR_W-1:0] REG_DEFAULTS = 12'h198;
+  localparam logic [AXIL_ADDR_W-1:0] REG_NP_TAPS = 12'h19C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_NP_CTRL = 12'h1A0;
 
   localparam logic [AXIL_ADDR_W-1:0] REG_DMA_WINDOW0 = 12'h200;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_WR = 12'h250;

@@ -73,6 +73,7 @@ module wgx_csr_setup
     s.user_len          = USER_LEN_W'(4096);
     s.default_pattern   = PAT_PRBS15;
     s.default_target    = TGT_EPR4;
+    s.np_mu_shift       = 5'd8;
     return s;
   endfunction
 
@@ -144,6 +145,16 @@ module wgx_csr_setup
         d[2:0] = s.default_pattern;
         d[5:4] = s.default_target;
         d[8]   = s.default_eq_adapt;
+        d[9]   = s.default_det_mode;
+      end
+      8'h9C: begin
+        d[NP_TAP_W-1:0] = s.np_taps[0];
+        d[16+:NP_TAP_W] = s.np_taps[1];
+      end
+      8'hA0: begin
+        d[0]    = s.np_adapt;
+        d[1]    = s.np_freeze;
+        d[12:8] = s.np_mu_shift;
       end
       default: begin
         for (int i = 0; i < EQ_TAPS; i++) begin
@@ -163,7 +174,7 @@ module wgx_csr_setup
     case (offset)
       8'h00, 8'h04, 8'h08, 8'h0C, 8'h10, 8'h14, 8'h18, 8'h1C, 8'h20, 8'h24,
       8'h28, 8'h58, 8'h5C, 8'h70, 8'h74, 8'h78, 8'h80, 8'h84, 8'h88, 8'h8C, 8'h90,
-      8'h94, 8'h98:
+      8'h94, 8'h98, 8'h9C, 8'hA0:
       hit = 1'b1;
       default: begin
         for (int i = 0; i < EQ_TAPS; i++) begin
@@ -243,6 +254,16 @@ module wgx_csr_setup
         n.default_pattern  = pattern_e'(d[2:0]);
         n.default_target   = target_e'(d[5:4]);
         n.default_eq_adapt = d[8];
+        n.default_det_mode = det_mode_e'(d[9]);
+      end
+      8'h9C: begin
+        n.np_taps[0] = d[NP_TAP_W-1:0];
+        n.np_taps[1] = d[16+:NP_TAP_W];
+      end
+      8'hA0: begin
+        n.np_adapt    = d[0];
+        n.np_freeze   = d[1];
+        n.np_mu_shift = d[12:8];
       end
       default: begin
         for (int i = 0; i < EQ_TAPS; i++) begin
