@@ -10,7 +10,11 @@ set output_max   625
 set output_min   -50
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 60 [get_clocks i_clk]
+# Hold takes a smaller uncertainty than setup. After the clock tree the
+# propagated clocks carry the skew, and jitter of one edge does not act on a
+# hold check, which launches and captures on the same edge.
+set_clock_uncertainty -setup 60 [get_clocks i_clk]
+set_clock_uncertainty -hold  20 [get_clocks i_clk]
 
 # Ports
 # i_rst_n is a synchronous reset, so it only reaches data pins and is timed
