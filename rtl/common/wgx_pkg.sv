@@ -35,6 +35,7 @@ package wgx_pkg;
   // Noise predictor taps, 128 is 1.0
   localparam int NP_TAP_W = 9;
   localparam int NP_TAP_FRAC_W = 7;
+  localparam int EPS_W = 15;
 
   // -------------------------------------------------------------------------
   // Fixed latencies
@@ -45,6 +46,8 @@ package wgx_pkg;
   localparam int CHK_LATENCY = 8;
   // Checker output block to equalizer error block, in cycles.
   localparam int ERR_LATENCY = 3;
+  // Equalizer error block to prediction error block, in cycles.
+  localparam int PRED_LATENCY = 2;
 
   // -------------------------------------------------------------------------
   // Detector geometry
@@ -95,6 +98,7 @@ package wgx_pkg;
   typedef logic signed [ERR_W-1:0] err_t;
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic signed [NP_TAP_W-1:0] np_tap_t;
+  typedef logic signed [EPS_W-1:0] eps_t;
 
   // Front end output, one cycle of eight input samples
   typedef struct packed {
@@ -183,6 +187,14 @@ package wgx_pkg;
     yhat_t [LANES-1:0] yhat;
     err_t [LANES-1:0]  error;
   } eblk_t;
+
+  // Prediction error block for statistics, PRED_LATENCY cycles after the
+  // equalizer error block of the same lanes
+  typedef struct packed {
+    blk_hdr_t         hdr;
+    logic [LANES-1:0] checked;
+    eps_t [LANES-1:0] eps;
+  } pblk_t;
 
   // Aligned equalizer streams for the averager and capture
   // pass is the offset quarter of lane 0, so every lane of a block whose

@@ -36,6 +36,9 @@ module wgx_cmd_ctrl
     input  logic                             i_meas_done,
     input  gate_summary_t                    i_gate_summary,
     input  logic                             i_slip_unresolved,
+    input  cnt_t                             i_pred_err,
+    input  logic                             i_pred_err_saturated,
+    input  np_tap_t       [             1:0] i_np_taps,
     output logic                             o_count_stop,
 
     // Engine units
@@ -323,13 +326,14 @@ module wgx_cmd_ctrl
   // -------------------------------------------------------------------------
   // Primary engine
   // -------------------------------------------------------------------------
-  pattern_e             ctx_pattern;
-  target_e              ctx_target;
-  logic                 ctx_measure;
-  logic                 ctx_average;
-  logic                 ctx_first;
-  logic                 ctx_eq_adapt;
-  logic     [CNT_W-1:0] ctx_bits;
+  pattern_e              ctx_pattern;
+  target_e               ctx_target;
+  logic                  ctx_measure;
+  logic                  ctx_average;
+  logic                  ctx_first;
+  logic                  ctx_eq_adapt;
+  det_mode_e             ctx_det_mode;
+  logic      [CNT_W-1:0] ctx_bits;
 
   wgx_cmd_primary u_primary (
       .i_clk             (i_clk),
@@ -344,9 +348,11 @@ module wgx_cmd_ctrl
       .i_default_pattern (i_setup.default_pattern),
       .i_default_target  (i_setup.default_target),
       .i_default_eq_adapt(i_setup.default_eq_adapt),
+      .i_default_det_mode(i_setup.default_det_mode),
       .i_commit_pending  (i_commit_pending),
       .o_commit          (o_commit),
       .i_meas_done       (i_meas_done),
+      .i_np_taps         (i_np_taps),
       .i_gate_summary    (i_gate_summary),
       .o_count_stop      (o_count_stop),
       .o_cmd             (o_eng_cmd[ENG_PRIMARY]),
@@ -361,6 +367,7 @@ module wgx_cmd_ctrl
       .o_ctx_pattern     (ctx_pattern),
       .o_ctx_target      (ctx_target),
       .o_ctx_eq_adapt    (ctx_eq_adapt),
+      .o_ctx_det_mode    (ctx_det_mode),
       .o_ctx_bits        (ctx_bits),
       .o_gate            (eng_gate[ENG_PRIMARY]),
       .o_busy            (eng_busy[ENG_PRIMARY]),
@@ -561,27 +568,29 @@ module wgx_cmd_ctrl
   end
 
   wgx_cmd_record u_record (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_job_valid      (job_valid),
-      .o_job_ready      (rec_ready),
-      .i_job_opcode     (job_opcode),
-      .i_job_status     (job_status),
-      .i_job_cookie     (job_cookie),
-      .i_job_cause      (job_cause),
-      .i_job_counters   (job_counters),
-      .i_job_flags      (job_flags),
-      .i_job_address    (job_address),
-      .i_job_length     (job_length),
-      .i_job_result     (job_result),
-      .i_counters       (i_counters),
-      .i_saturated      (i_saturated),
-      .i_slip_unresolved(i_slip_unresolved),
-      .o_rec_req        (o_rec_req),
-      .i_rec_ready      (i_rec_rsp.ready),
-      .i_ring_full      (i_ring_full),
-      .o_busy           (rec_busy),
-      .o_wait           (rec_wait)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_job_valid         (job_valid),
+      .o_job_ready         (rec_ready),
+      .i_job_opcode        (job_opcode),
+      .i_job_status        (job_status),
+      .i_job_cookie        (job_cookie),
+      .i_job_cause         (job_cause),
+      .i_job_counters      (job_counters),
+      .i_job_flags         (job_flags),
+      .i_job_address       (job_address),
+      .i_job_length        (job_length),
+      .i_job_result        (job_result),
+      .i_counters          (i_counters),
+      .i_saturated         (i_saturated),
+      .i_pred_err          (i_pred_err),
+      .i_pred_err_saturated(i_pred_err_saturated),
+      .i_slip_unresolved   (i_slip_unresolved),
+      .o_rec_req           (o_rec_req),
+      .i_rec_ready         (i_rec_rsp.ready),
+      .i_ring_full         (i_ring_full),
+      .o_busy              (rec_busy),
+      .o_wait              (rec_wait)
   );
 
   // -------------------------------------------------------------------------
@@ -602,6 +611,7 @@ module wgx_cmd_ctrl
     o_ctx.pattern    = ctx_pattern;
     o_ctx.target_sel = ctx_target;
     o_ctx.eq_adapt   = ctx_eq_adapt;
+    o_ctx.det_mode   = ctx_det_mode;
     o_ctx.bits_limit = ctx_bits;
     o_ctx.setup      = i_setup;
     case (ctx_target)

@@ -16,18 +16,20 @@ module wgx_cmd_primary
     input logic  i_abort,
 
     // Setup
-    input  logic     [7:0] i_sync_fail_gates,
-    input  logic     [7:0] i_lock_fail_gates,
-    input  pattern_e       i_default_pattern,
-    input  target_e        i_default_target,
-    input  logic           i_default_eq_adapt,
-    input  logic           i_commit_pending,
-    output logic           o_commit,
+    input  logic      [7:0] i_sync_fail_gates,
+    input  logic      [7:0] i_lock_fail_gates,
+    input  pattern_e        i_default_pattern,
+    input  target_e         i_default_target,
+    input  logic            i_default_eq_adapt,
+    input  det_mode_e       i_default_det_mode,
+    input  logic            i_commit_pending,
+    output logic            o_commit,
 
     // Statistics
-    input  logic          i_meas_done,
-    input  gate_summary_t i_gate_summary,
-    output logic          o_count_stop,
+    input  logic                i_meas_done,
+    input  np_tap_t       [1:0] i_np_taps,
+    input  gate_summary_t       i_gate_summary,
+    output logic                o_count_stop,
 
     // Averager and its DMA client
     output eng_cmd_t                  o_cmd,
@@ -44,6 +46,7 @@ module wgx_cmd_primary
     output pattern_e              o_ctx_pattern,
     output target_e               o_ctx_target,
     output logic                  o_ctx_eq_adapt,
+    output det_mode_e             o_ctx_det_mode,
     output logic      [CNT_W-1:0] o_ctx_bits,
     output eng_gate_t             o_gate,
 
@@ -66,6 +69,8 @@ module wgx_cmd_primary
   // Cycles from the end of a measure to its record, covering the stop pulse
   // register and the four cycles statistics needs to settle its counters.
   localparam int SETTLE_CYCLES = 5;
+  localparam int RESULT_MODE = 0;
+  localparam int RESULT_TAPS = 1;
 
   typedef enum logic [2:0] {
     PRI_IDLE,
@@ -104,6 +109,7 @@ module wgx_cmd_primary
   pattern_e                       ctx_pattern_r;
   target_e                        ctx_target_r;
   logic                           ctx_eq_adapt_r;
+  det_mode_e                      ctx_det_mode_r;
   logic          [     CNT_W-1:0] ctx_bits_r;
   logic                           ctx_tag_r;
 
@@ -162,6 +168,8 @@ module wgx_cmd_primary
   // Averager handshake
   // -------------------------------------------------------------------------
   status_e unit_status;
+  result_t unit_result;
+  result_t measure_result;
 
   wgx_cmd_handshake u_handshake (
       .i_clk        (i_clk),
@@ -185,8 +193,32 @@ module wgx_cmd_primary
       .o_status     (unit_status),
       .o_flags      (o_rec_flags),
       .o_length     (o_rec_length),
-      .o_result     (o_rec_result)
+      .o_result     (unit_result)
   );
+
+  // -------------------------------------------------------------------------
+  // Measure results
+  // -------------------------------------------------------------------------
+  // The predictor taps are taken in the cycle the measure ends. Later gates
+  // may load or adapt them before the record goes out.
+  np_tap_t [1:0] end_taps_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_taps_r <= '0;
+    end else if (!average_r && o_end) begin
+      end_taps_r <= i_np_taps;
+    end
+  end
+
+  always_comb begin
+    measure_result = '0;
+    measure_result[RESULT_MODE][0] = chan.det_mode;
+    measure_result[RESULT_TAPS][NP_TAP_W-1:0] = end_taps_r[0];
+    measure_result[RESULT_TAPS][16+:NP_TAP_W] = end_taps_r[1];
+  end
+
+  assign o_rec_result = average_r ? unit_result : measure_result;
 
   // -------------------------------------------------------------------------
   // Command state
@@ -333,6 +365,7 @@ module wgx_cmd_primary
       ctx_pattern_r  <= PAT_PRBS15;
       ctx_target_r   <= TGT_EPR4;
       ctx_eq_adapt_r <= 1'b0;
+      ctx_det_mode_r <= DET_ML;
       ctx_bits_r     <= '0;
       ctx_tag_r      <= 1'b0;
     end else if (i_rise) begin
@@ -344,11 +377,13 @@ module wgx_cmd_primary
         ctx_pattern_r  <= chan.pattern;
         ctx_target_r   <= chan.target;
         ctx_eq_adapt_r <= chan.eq_adapt;
+        ctx_det_mode_r <= chan.det_mode;
         ctx_bits_r     <= average_r ? '0 : bits_r;
       end else begin
         ctx_pattern_r  <= i_default_pattern;
         ctx_target_r   <= i_default_target;
         ctx_eq_adapt_r <= i_default_eq_adapt;
+        ctx_det_mode_r <= i_default_det_mode;
         ctx_bits_r     <= '0;
       end
     end
@@ -360,6 +395,7 @@ module wgx_cmd_primary
   assign o_ctx_pattern  = ctx_pattern_r;
   assign o_ctx_target   = ctx_target_r;
   assign o_ctx_eq_adapt = ctx_eq_adapt_r;
+  assign o_ctx_det_mode = ctx_det_mode_r;
   assign o_ctx_bits     = ctx_bits_r;
   assign o_gate.own     = ctx_measure_r || ctx_average_r;
   assign o_gate.tag     = ctx_tag_r;

@@ -24,6 +24,8 @@ module wgx_cmd_record
     // Counters
     input counters_t                    i_counters,
     input logic      [NUM_COUNTERS-1:0] i_saturated,
+    input cnt_t                         i_pred_err,
+    input logic                         i_pred_err_saturated,
     input logic                         i_slip_unresolved,
 
     // Record client
@@ -42,6 +44,7 @@ module wgx_cmd_record
   localparam int WORD_ADDRESS = 56;
   localparam int WORD_LENGTH = 58;
   localparam int WORD_RESULT = 59;
+  localparam int WORD_PRED_ERR = 61;
   localparam int FLAG_SATURATED = 0;
   localparam int FLAG_SLIP = 2;
   localparam int WORDS_PER_BEAT = AXI_DATA_W / 32;
@@ -98,9 +101,13 @@ module wgx_cmd_record
       record[WORD_RESULT+i] = result_r[i];
     end
     if (counters_r) begin
-      record[WORD_FLAGS][FLAG_SATURATED]       = |i_saturated;
+      record[WORD_FLAGS][FLAG_SATURATED]       = (|i_saturated) | i_pred_err_saturated;
       record[WORD_FLAGS][FLAG_SLIP]            = flags_r[FLAG_SLIP] | i_slip_unresolved;
       record[WORD_SATURATED][NUM_COUNTERS-1:0] = i_saturated;
+      record[WORD_SATURATED][CNT_PRED_ERR]     = i_pred_err_saturated;
+      record[WORD_PRED_ERR]                    = i_pred_err[31:0];
+      record[WORD_PRED_ERR+1]                  = '0;
+      record[WORD_PRED_ERR+1][CNT_W-33:0]      = i_pred_err[CNT_W-1:32];
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         record[WORD_COUNTERS+2*i]               = i_counters[i][31:0];
         record[WORD_COUNTERS+2*i+1][CNT_W-33:0] = i_counters[i][CNT_W-1:32];

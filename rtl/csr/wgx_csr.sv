@@ -50,6 +50,7 @@ module wgx_csr
 
     // Counters, DMA and user pattern
     input  counters_t                     i_counters,
+    input  cnt_t                          i_pred_err,
     output dma_window_t [DMA_CLIENTS-1:0] o_windows,
     input  logic        [           15:0] i_ring_wr,
     output logic        [           15:0] o_ring_rd,
@@ -502,11 +503,12 @@ module wgx_csr
   always_comb begin
     ar_counter_index = i_axil_araddr[7:3];
     ar_counter_high  = i_axil_araddr[2];
-    ar_counter_hit   = (ar_counter_index < 5'(NUM_COUNTERS));
+    ar_counter_hit   = (ar_counter_index < 5'(NUM_LIVE_COUNTERS));
     ar_counter_value = '0;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       if (ar_counter_index == 5'(i)) ar_counter_value = i_counters[i];
     end
+    if (ar_counter_index == 5'(CNT_PRED_ERR)) ar_counter_value = i_pred_err;
     ar_counter = '0;
     if (!ar_counter_high) begin
       ar_counter = ar_counter_value[31:0];

@@ -5,14 +5,16 @@
 module wgx_equalizer
   import wgx_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  rblk_t     i_blk,
-    input  gate_ctx_t i_ctx,
-    input  cblk_t     i_chk,
-    output yblk_t     o_y,
-    output eblk_t     o_err,
-    output ablk_t     o_align
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  rblk_t           i_blk,
+    input  gate_ctx_t       i_ctx,
+    input  cblk_t           i_chk,
+    output yblk_t           o_y,
+    output eblk_t           o_err,
+    output ablk_t           o_align,
+    output np_tap_t   [1:0] o_np_taps,
+    output pblk_t           o_eps
 );
 
   localparam int GRAD_W = TS_W + $clog2(LANES) + 1;
@@ -36,6 +38,7 @@ module wgx_equalizer
   logic                                   grad_valid;
   logic                                   grad_tag;
   logic   [EQ_TAPS-1:0][      GRAD_W-1:0] grad;
+  eblk_t                                  err;
 
   // -------------------------------------------------------------------------
   // Gate context copies
@@ -119,7 +122,7 @@ module wgx_equalizer
       .i_chk       (i_chk),
       .i_align     (align),
       .i_target    (target_r),
-      .o_err       (o_err),
+      .o_err       (err),
       .o_grad_valid(grad_valid),
       .o_grad_tag  (grad_tag),
       .o_grad      (grad)
@@ -141,6 +144,29 @@ module wgx_equalizer
       .i_mu_shift  (mu_shift_r),
       .i_main_tap  (main_tap_r),
       .o_taps      (taps)
+  );
+
+  assign o_err = err;
+
+  // -------------------------------------------------------------------------
+  // Noise predictor
+  // -------------------------------------------------------------------------
+  wgx_eq_pred u_pred (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_first      (first),
+      .i_first_tag  (i_blk.hdr.tag),
+      .i_load       (load),
+      .i_load_taps  (i_ctx.setup.np_taps),
+      .i_det_mode   (i_ctx.det_mode),
+      .i_adapt      (i_ctx.setup.np_adapt),
+      .i_freeze     (i_ctx.setup.np_freeze),
+      .i_mu_shift   (i_ctx.setup.np_mu_shift),
+      .i_err_hdr    (err.hdr),
+      .i_err_checked(err.checked),
+      .i_err_error  (err.error),
+      .o_taps       (o_np_taps),
+      .o_eps        (o_eps)
   );
 
   // -------------------------------------------------------------------------

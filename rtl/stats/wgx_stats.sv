@@ -12,10 +12,13 @@ module wgx_stats
     input  logic                             i_rst_n,
     input  cblk_t                            i_chk,
     input  eblk_t                            i_err,
+    input  pblk_t                            i_eps,
     input  gate_ctx_t                        i_ctx,
     input  logic                             i_stop,
     output counters_t                        o_counters,
     output logic          [NUM_COUNTERS-1:0] o_saturated,
+    output cnt_t                             o_pred_err,
+    output logic                             o_pred_err_saturated,
     output logic                             o_meas_done,
     output logic                             o_slip_unresolved,
     output gate_summary_t                    o_gate_summary
@@ -303,6 +306,60 @@ module wgx_stats
   end
 
   // -------------------------------------------------------------------------
+  // Prediction error sum
+  // -------------------------------------------------------------------------
+  // eps comes PRED_LATENCY cycles after the error block, one stage behind
+  // stage 1, so the counted lanes of stage 1 wait one cycle for it. Its
+  // three stages then end beside stage 5.
+  logic [ LANES-1:0]             pred_mask_r;
+  logic                          pred_valid_r;
+  logic [ LANES-1:0][ PSQ_W-1:0] pred_sq_r;
+  logic [       1:0][PSUM_W-1:0] pred_half_r;
+  logic [PSUM_W-1:0]             pred_total_r;
+  logic [       1:0][PSUM_W-1:0] pred_half_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pred_valid_r <= 1'b0;
+      pred_mask_r  <= '0;
+    end else begin
+      pred_valid_r <= stage1.valid;
+      pred_mask_r  <= stage1.checked;
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      pred_half_nxt[h] = '0;
+      for (int j = 0; j < LANES / 2; j++) begin
+        pred_half_nxt[h] = pred_half_nxt[h] + PSUM_W'(pred_sq_r[LANES/2*h+j]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      pred_sq_r[j] <= pred_mask_r[j] ? PSQ_W'(i_eps.eps[j] * i_eps.eps[j]) : '0;
+    end
+    pred_half_r  <= pred_half_nxt;
+    pred_total_r <= pred_half_r[0] + pred_half_r[1];
+  end
+
+  wgx_stats_cnt #(
+      .WIDTH(WIDTH),
+      .INC_W(PSUM_W),
+      .LO_W (PSUM_W + 2)
+  ) u_pred_err (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (p5_r.clear),
+      .i_hold     (hold),
+      .i_inc      (pred_total_r),
+      .o_value    (o_pred_err),
+      .o_saturated(o_pred_err_saturated)
+  );
+
+  // -------------------------------------------------------------------------
   // Measure end, unresolved slip and gate summary
   // -------------------------------------------------------------------------
   // The end is given in the cycle of the last increment, not after it, so
@@ -324,5 +381,18 @@ module wgx_stats
   // Assertions
   // -------------------------------------------------------------------------
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_meas_done |=> !o_meas_done);
+  blk_hdr_t [PRED_LATENCY-1:0] eps_hdr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eps_hdr_r <= '0;
+    end else begin
+      eps_hdr_r <= {eps_hdr_r[PRED_LATENCY-2:0], i_err.hdr};
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eps.hdr.valid == pred_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eps.hdr == eps_hdr_r[PRED_LATENCY-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pred_mask_r & ~i_eps.checked) == '0);
 
 endmodule

@@ -15,6 +15,8 @@ package wgx_stats_pkg;
   localparam int SQ_W = 2 * YHAT_W - 1;
   localparam int SUM_W = SQ_W + 3;
   localparam int SLIP_W = 5;
+  localparam int PSQ_W = 2 * EPS_W - 1;
+  localparam int PSUM_W = PSQ_W + 3;
 
   // -------------------------------------------------------------------------
   // Gate context and lane masks

@@ -100,6 +100,10 @@ module wgx_dsa
   gate_summary_t                    gate_summary;
   logic                             count_stop;
   logic                             slip_unresolved;
+  cnt_t                             pred_err;
+  logic                             pred_err_saturated;
+  np_tap_t       [             1:0] np_taps;
+  pblk_t                            pblk;
 
   eng_cmd_t      [ CMD_ENGINES-1:0] eng_cmd;
   eng_rsp_t      [ CMD_ENGINES-1:0] eng_rsp;
@@ -192,6 +196,7 @@ module wgx_dsa
       .i_irq_set        (irq_set),
       .o_irq            (irq),
       .i_counters       (counters),
+      .i_pred_err       (pred_err),
       .o_windows        (windows),
       .i_ring_wr        (ring_wr),
       .o_ring_rd        (ring_rd),
@@ -214,39 +219,42 @@ module wgx_dsa
   );
 
   wgx_cmd_ctrl u_cmd_ctrl (
-      .i_clk            (i_clk),
-      .i_rst_n          (rst_n),
-      .i_read_gate      (i_read_gate),
-      .i_index          (i_index),
-      .i_head_valid     (head_valid),
-      .i_head           (head_desc),
-      .o_pop            (pop),
-      .i_queue_count    (queue_count),
-      .i_abort_desc     (push_desc),
-      .i_windows        (windows),
-      .i_queue_empty    (queue_empty),
-      .i_abort          (abort),
-      .i_setup          (setup),
-      .i_commit_pending (commit_pending),
-      .i_shadow_user_len(shadow_user_len),
-      .o_commit         (commit),
-      .i_channel_id     (channel_id),
-      .o_ctx            (ctx),
-      .i_counters       (counters),
-      .i_saturated      (saturated),
-      .i_meas_done      (meas_done),
-      .i_gate_summary   (gate_summary),
-      .o_count_stop     (count_stop),
-      .o_rec_req        (rec_req),
-      .i_rec_rsp        (dma_rsp[DMA_RECORD]),
-      .i_ring_full      (ring_full),
-      .i_data_req       (dma_req[DMA_AVERAGE:DMA_STREAM]),
-      .i_data_rsp       (dma_rsp[DMA_AVERAGE:DMA_STREAM]),
-      .i_slip_unresolved(slip_unresolved),
-      .o_eng_cmd        (eng_cmd),
-      .i_eng_rsp        (eng_rsp),
-      .o_status         (status_word),
-      .o_irq_set        (ctrl_irq_set)
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_read_gate         (i_read_gate),
+      .i_index             (i_index),
+      .i_head_valid        (head_valid),
+      .i_head              (head_desc),
+      .o_pop               (pop),
+      .i_queue_count       (queue_count),
+      .i_abort_desc        (push_desc),
+      .i_windows           (windows),
+      .i_queue_empty       (queue_empty),
+      .i_abort             (abort),
+      .i_setup             (setup),
+      .i_commit_pending    (commit_pending),
+      .i_shadow_user_len   (shadow_user_len),
+      .o_commit            (commit),
+      .i_channel_id        (channel_id),
+      .o_ctx               (ctx),
+      .i_counters          (counters),
+      .i_saturated         (saturated),
+      .i_meas_done         (meas_done),
+      .i_gate_summary      (gate_summary),
+      .o_count_stop        (count_stop),
+      .o_rec_req           (rec_req),
+      .i_rec_rsp           (dma_rsp[DMA_RECORD]),
+      .i_ring_full         (ring_full),
+      .i_data_req          (dma_req[DMA_AVERAGE:DMA_STREAM]),
+      .i_data_rsp          (dma_rsp[DMA_AVERAGE:DMA_STREAM]),
+      .i_slip_unresolved   (slip_unresolved),
+      .i_pred_err          (pred_err),
+      .i_pred_err_saturated(pred_err_saturated),
+      .i_np_taps           (np_taps),
+      .o_eng_cmd           (eng_cmd),
+      .i_eng_rsp           (eng_rsp),
+      .o_status            (status_word),
+      .o_irq_set           (ctrl_irq_set)
   );
 
   // -------------------------------------------------------------------------
@@ -282,14 +290,16 @@ module wgx_dsa
   );
 
   wgx_equalizer u_equalizer (
-      .i_clk  (i_clk),
-      .i_rst_n(rst_n),
-      .i_blk  (rblk),
-      .i_ctx  (ctx),
-      .i_chk  (cblk),
-      .o_y    (yblk),
-      .o_err  (eblk),
-      .o_align(ablk)
+      .i_clk    (i_clk),
+      .i_rst_n  (rst_n),
+      .i_blk    (rblk),
+      .i_ctx    (ctx),
+      .i_chk    (cblk),
+      .o_y      (yblk),
+      .o_err    (eblk),
+      .o_align  (ablk),
+      .o_np_taps(np_taps),
+      .o_eps    (pblk)
   );
 
   wgx_detector u_detector (
@@ -322,17 +332,20 @@ module wgx_dsa
   );
 
   wgx_stats u_stats (
-      .i_clk            (i_clk),
-      .i_rst_n          (rst_n),
-      .i_chk            (cblk),
-      .i_err            (eblk),
-      .i_ctx            (ctx),
-      .i_stop           (count_stop),
-      .o_counters       (counters),
-      .o_saturated      (saturated),
-      .o_meas_done      (meas_done),
-      .o_gate_summary   (gate_summary),
-      .o_slip_unresolved(slip_unresolved)
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_chk               (cblk),
+      .i_err               (eblk),
+      .i_eps               (pblk),
+      .i_ctx               (ctx),
+      .i_stop              (count_stop),
+      .o_counters          (counters),
+      .o_saturated         (saturated),
+      .o_pred_err          (pred_err),
+      .o_pred_err_saturated(pred_err_saturated),
+      .o_meas_done         (meas_done),
+      .o_gate_summary      (gate_summary),
+      .o_slip_unresolved   (slip_unresolved)
   );
 
   // -------------------------------------------------------------------------
