@@ -23,12 +23,15 @@ import stimgen as sg  # noqa: E402
 SEED = 5
 LANES = 8
 ERR_LATENCY = 3
+PRED_LATENCY = 2    # error block to prediction error block
 UPDATE = 8          # cycles from i_chk to the counter update edge
 EVENT_CLASSES = 16
 NUM_COUNTERS = 26
 (BITS, CHECKED, ERRORS, SLIPS, SLIP_NET, SYNC_MISS, LOCK_LOSS, GATES, ENERGY, MSE,
  EVENT_1) = range(11)
-UNRESOLVED = NUM_COUNTERS   # the sticky slip flag, kept beside the counters
+PRED_ERR = NUM_COUNTERS     # counter 26, read live beside the record's block
+NUM_LIVE = NUM_COUNTERS + 1
+UNRESOLVED = NUM_LIVE       # the sticky slip flag, kept beside the counters
 
 
 # ---------------------------------------------------------------------------
@@ -115,8 +118,8 @@ class Counters:
         self.clear()
 
     def clear(self):
-        self.value = [0] * NUM_COUNTERS
-        self.sat = [0] * NUM_COUNTERS
+        self.value = [0] * NUM_LIVE
+        self.sat = [0] * NUM_LIVE
         self.unresolved = 0
 
     def add(self, i, inc):
@@ -174,7 +177,7 @@ class Stats:
 
     def block(self, b, e, ctx):
         """Increments of one block, the clear flag, meas_done and the summary."""
-        inc = [0] * (NUM_COUNTERS + 1)
+        inc = [0] * (NUM_LIVE + 1)
         clear = b["first"] and ctx.measure and ctx.cmd_first
         if clear:
             self.done = False
@@ -205,6 +208,7 @@ class Stats:
                     inc[CHECKED] += 1
                     inc[ENERGY] += e["yhat"][j] ** 2
                     inc[MSE] += e["error"][j] ** 2
+                    inc[PRED_ERR] += e["eps"][j] ** 2
                     if (b["error"] >> j) & 1:
                         inc[ERRORS] += 1
                         if not self.open:
@@ -261,6 +265,14 @@ def pack_eblk(b, e):
         v = (v << 12) | (e["yhat"][j] & 0xFFF)
     for j in reversed(range(LANES)):
         v = (v << 12) | (e["error"][j] & 0xFFF)
+    return v
+
+
+def pack_pblk(b, e):
+    v = (b["valid"] << 7) | (b["first"] << 6) | (b["last"] << 5) | (b["tag"] << 4) | b["count"]
+    v = (v << 8) | b["checked"]
+    for j in reversed(range(LANES)):
+        v = (v << 15) | (e["eps"][j] & 0x7FFF)
     return v
 
 
@@ -344,7 +356,10 @@ def main(outdir):
             e = dict(yhat=[rng.choice((rng.randint(-2048, 2047), -2048, 2047, 0))
                            for _ in range(LANES)],
                      error=[rng.choice((rng.randint(-2048, 2047), -2048, 5, 0))
-                            for _ in range(LANES)])
+                            for _ in range(LANES)],
+                     eps=[rng.choice((rng.randint(-16384, 16383), -16384, 16383, 10240,
+                                      rng.randint(-40, 40), 0))
+                          for _ in range(LANES)])
             cycle = len(stim)
             stim.append(dict(b=b, e=e, ctx=gi, stop=0))
             if g["stop_after"] is not None and bi == g["stop_after"]:
@@ -378,7 +393,7 @@ def main(outdir):
                     clear_now = True
                     changed = True
                 if not hold:
-                    for i, v in enumerate(inc[:NUM_COUNTERS]):
+                    for i, v in enumerate(inc[:NUM_LIVE]):
                         if v:
                             m.cnt.add(i, v)
                             changed = True
@@ -421,6 +436,9 @@ def main(outdir):
     assert models[48].fail_stops > 15 and models[48].fail_cuts > 5, models[48].fail_stops
     assert models[48].fail_slips > 0
     assert any(rec[3] >> BITS & 1 for rec in expect[12])
+    # PRED_ERR saturates in the narrow counters, and a later measure clears it
+    sat_pred = [rec[3] >> PRED_ERR & 1 for rec in expect[12]]
+    assert 1 in sat_pred and 0 in sat_pred[sat_pred.index(1):], "PRED_ERR saturation not covered"
 
     assert len(plan) <= 256, "the gate index of stim.hex has eight bits"
     os.makedirs(outdir, exist_ok=True)
@@ -439,6 +457,14 @@ def main(outdir):
     with open(os.path.join(outdir, "eblk.hex"), "w") as f:
         for v in eblk:
             f.write("%064x\n" % v)
+    # and the prediction error block follows that by PRED_LATENCY cycles
+    pblk = [0] * len(stim)
+    for c, s in enumerate(stim):
+        if s["b"] is not None and c + ERR_LATENCY + PRED_LATENCY < len(stim):
+            pblk[c + ERR_LATENCY + PRED_LATENCY] = pack_pblk(s["b"], s["e"])
+    with open(os.path.join(outdir, "pblk.hex"), "w") as f:
+        for v in pblk:
+            f.write("%040x\n" % v)
     with open(os.path.join(outdir, "ctx.hex"), "w") as f:
         for c in contexts:
             f.write("%s\n" % sg.pack_ctx(c))

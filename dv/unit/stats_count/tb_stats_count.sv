@@ -11,29 +11,34 @@ module tb;
   localparam int MAX_EXP = 65536;
   localparam int MAX_GATES = 256;
   localparam int NARROW = 12;
-  localparam int EXP_W = 32 + 8 + 8 + 32 + NUM_COUNTERS * CNT_W;
+  localparam int EXP_W = 32 + 8 + 8 + 32 + NUM_LIVE_COUNTERS * CNT_W;
   localparam int CBLK_W = $bits(cblk_t);
   localparam int EBLK_W = $bits(eblk_t);
+  localparam int PBLK_W = $bits(pblk_t);
 
   logic                             clk;
   logic                             rst_n;
   cblk_t                            chk;
   eblk_t                            err;
+  pblk_t                            eps;
   gate_ctx_t                        ctx;
   logic                             stop;
 
-  counters_t                        counters                    [         2];
-  logic          [NUM_COUNTERS-1:0] saturated                   [         2];
-  logic                             meas_done                   [         2];
-  gate_summary_t                    summary                     [         2];
-  logic                             unresolved                  [         2];
+  counters_t                        counters  [         2];
+  logic          [NUM_COUNTERS-1:0] saturated [         2];
+  logic                             meas_done [         2];
+  gate_summary_t                    summary   [         2];
+  logic                             unresolved[         2];
+  cnt_t                             pred_err  [         2];
+  logic                             pred_sat  [         2];
 
-  logic          [           107:0] stim                        [MAX_CYCLES];
-  logic          [           255:0] eblk_mem                    [MAX_CYCLES];
-  logic          [           255:0] ctx_mem                     [ MAX_GATES];
-  logic          [       EXP_W-1:0] exp_wide                    [   MAX_EXP];
-  logic          [       EXP_W-1:0] exp_narrow                  [   MAX_EXP];
-  logic          [            31:0] meta                        [         4];
+  logic          [           107:0] stim      [MAX_CYCLES];
+  logic          [           255:0] eblk_mem  [MAX_CYCLES];
+  logic          [           159:0] pblk_mem  [MAX_CYCLES];
+  logic          [           255:0] ctx_mem   [ MAX_GATES];
+  logic          [       EXP_W-1:0] exp_wide  [   MAX_EXP];
+  logic          [       EXP_W-1:0] exp_narrow[   MAX_EXP];
+  logic          [            31:0] meta      [         4];
 
   string                            build;
 
@@ -46,33 +51,39 @@ module tb;
   // Design, full width and narrow counters
   // -------------------------------------------------------------------------
   wgx_stats u_wide (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_chk            (chk),
-      .i_err            (err),
-      .i_ctx            (ctx),
-      .i_stop           (stop),
-      .o_counters       (counters[0]),
-      .o_saturated      (saturated[0]),
-      .o_meas_done      (meas_done[0]),
-      .o_slip_unresolved(unresolved[0]),
-      .o_gate_summary   (summary[0])
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_chk               (chk),
+      .i_err               (err),
+      .i_eps               (eps),
+      .i_ctx               (ctx),
+      .i_stop              (stop),
+      .o_counters          (counters[0]),
+      .o_saturated         (saturated[0]),
+      .o_pred_err          (pred_err[0]),
+      .o_pred_err_saturated(pred_sat[0]),
+      .o_meas_done         (meas_done[0]),
+      .o_slip_unresolved   (unresolved[0]),
+      .o_gate_summary      (summary[0])
   );
 
   wgx_stats #(
       .WIDTH(NARROW)
   ) u_narrow (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_chk            (chk),
-      .i_err            (err),
-      .i_ctx            (ctx),
-      .i_stop           (stop),
-      .o_counters       (counters[1]),
-      .o_saturated      (saturated[1]),
-      .o_meas_done      (meas_done[1]),
-      .o_slip_unresolved(unresolved[1]),
-      .o_gate_summary   (summary[1])
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_chk               (chk),
+      .i_err               (err),
+      .i_eps               (eps),
+      .i_ctx               (ctx),
+      .i_stop              (stop),
+      .o_counters          (counters[1]),
+      .o_saturated         (saturated[1]),
+      .o_pred_err          (pred_err[1]),
+      .o_pred_err_saturated(pred_sat[1]),
+      .o_meas_done         (meas_done[1]),
+      .o_slip_unresolved   (unresolved[1]),
+      .o_gate_summary      (summary[1])
   );
 
   // -------------------------------------------------------------------------
@@ -119,24 +130,34 @@ module tb;
              ));
       end
     end
-    if (saturated[k] != current[k][NUM_COUNTERS*CNT_W+:NUM_COUNTERS]) begin
+    if (pred_err[k] != current[k][CNT_PRED_ERR*CNT_W+:CNT_W]) begin
+      fail($sformatf(
+           "width %0d PRED_ERR is %0d, expected %0d",
+           k ? NARROW : CNT_W,
+           pred_err[k],
+           current[k][CNT_PRED_ERR*CNT_W+:CNT_W]
+           ));
+    end
+    if ({pred_sat[k], saturated[k]} != current[k][NUM_LIVE_COUNTERS*CNT_W+:NUM_LIVE_COUNTERS]) begin
       fail($sformatf(
            "width %0d saturated %h, expected %h",
            k ? NARROW : CNT_W,
-           saturated[k],
-           current[k][NUM_COUNTERS*CNT_W+:NUM_COUNTERS]
+           {
+             pred_sat[k], saturated[k]
+           },
+           current[k][NUM_LIVE_COUNTERS*CNT_W+:NUM_LIVE_COUNTERS]
            ));
     end
     // meas_done comes in the cycle of the last increment, one cycle ahead of
     // the counter value that holds it, and never in any other cycle.
-    if (done_before[k] != (pulse && current[k][NUM_COUNTERS*CNT_W+40])) begin
+    if (done_before[k] != (pulse && current[k][NUM_LIVE_COUNTERS*CNT_W+40])) begin
       fail($sformatf("width %0d meas_done %0d", k ? NARROW : CNT_W, done_before[k]));
     end
     done_before[k] = meas_done[k];
-    if (unresolved[k] != current[k][NUM_COUNTERS*CNT_W+41]) begin
+    if (unresolved[k] != current[k][NUM_LIVE_COUNTERS*CNT_W+41]) begin
       fail($sformatf("width %0d slip unresolved flag %0d", k ? NARROW : CNT_W, unresolved[k]));
     end
-    if (summary[k] != (pulse ? gate_summary_t'(current[k][NUM_COUNTERS*CNT_W+32+:5]) : '0)) begin
+    if (summary[k] != (pulse ? gate_summary_t'(current[k][NUM_LIVE_COUNTERS*CNT_W+32+:5]) : '0)) begin
       fail($sformatf("width %0d gate summary %b", k ? NARROW : CNT_W, summary[k]));
     end
   endtask
@@ -148,14 +169,16 @@ module tb;
     rst_n      = 1'b0;
     chk        = '0;
     err        = '0;
+    eps        = '0;
     ctx        = '0;
     stop       = 1'b0;
     current[0] = '0;
     current[1] = '0;
-    build = build_folder();
+    build      = build_folder();
     $readmemh({build, "/meta.hex"}, meta);
     $readmemh({build, "/stim.hex"}, stim, 0, meta[0] - 1);
     $readmemh({build, "/eblk.hex"}, eblk_mem, 0, meta[0] - 1);
+    $readmemh({build, "/pblk.hex"}, pblk_mem, 0, meta[0] - 1);
     $readmemh({build, "/ctx.hex"}, ctx_mem, 0, meta[3] - 1);
     $readmemh({build, "/exp48.hex"}, exp_wide, 0, meta[1] - 1);
     $readmemh({build, "/exp12.hex"}, exp_narrow, 0, meta[2] - 1);
@@ -176,9 +199,11 @@ module tb;
         stop <= stim[c][96];
         ctx  <= unpack_ctx(ctx_mem[stim[c][107:100]]);
         err  <= eblk_t'(eblk_mem[c][EBLK_W-1:0]);
+        eps  <= pblk_t'(pblk_mem[c][PBLK_W-1:0]);
       end else begin
         chk  <= '0;
         err  <= '0;
+        eps  <= '0;
         stop <= 1'b0;
       end
     end
