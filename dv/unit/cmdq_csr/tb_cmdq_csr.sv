@@ -66,6 +66,10 @@ module tb;
   logic          [            31:0] user_wdata;
   counters_t                        counters;
   logic          [NUM_COUNTERS-1:0] saturated = '0;
+  cnt_t                             pred_err;
+  logic                             pred_sat = 0;
+  np_tap_t       [             1:0] np_taps = '0;
+  np_tap_t       [             1:0] exp_end_taps = '0;
   logic                             slip_unresolved = 0;
   logic                             meas_done = 0;
   gate_summary_t                    summary = '0;
@@ -78,47 +82,48 @@ module tb;
   assign irq_set = ctrl_irq_set | tb_irq_set;
 
   wgx_csr u_csr (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_axil_awvalid  (u_host.awvalid),
-      .o_axil_awready  (u_host.awready),
-      .i_axil_awaddr   (u_host.awaddr),
-      .i_axil_awprot   (3'b000),
-      .i_axil_wvalid   (u_host.wvalid),
-      .o_axil_wready   (u_host.wready),
-      .i_axil_wdata    (u_host.wdata),
-      .i_axil_wstrb    (4'hF),
-      .o_axil_bvalid   (u_host.bvalid),
-      .i_axil_bready   (u_host.bready),
-      .o_axil_bresp    (u_host.bresp),
-      .i_axil_arvalid  (u_host.arvalid),
-      .o_axil_arready  (u_host.arready),
-      .i_axil_araddr   (u_host.araddr),
-      .i_axil_arprot   (3'b000),
-      .o_axil_rvalid   (u_host.rvalid),
-      .i_axil_rready   (u_host.rready),
-      .o_axil_rdata    (u_host.rdata),
-      .o_axil_rresp    (u_host.rresp),
-      .o_setup         (setup),
-      .o_commit_pending(commit_pending),
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_axil_awvalid   (u_host.awvalid),
+      .o_axil_awready   (u_host.awready),
+      .i_axil_awaddr    (u_host.awaddr),
+      .i_axil_awprot    (3'b000),
+      .i_axil_wvalid    (u_host.wvalid),
+      .o_axil_wready    (u_host.wready),
+      .i_axil_wdata     (u_host.wdata),
+      .i_axil_wstrb     (4'hF),
+      .o_axil_bvalid    (u_host.bvalid),
+      .i_axil_bready    (u_host.bready),
+      .o_axil_bresp     (u_host.bresp),
+      .i_axil_arvalid   (u_host.arvalid),
+      .o_axil_arready   (u_host.arready),
+      .i_axil_araddr    (u_host.araddr),
+      .i_axil_arprot    (3'b000),
+      .o_axil_rvalid    (u_host.rvalid),
+      .i_axil_rready    (u_host.rready),
+      .o_axil_rdata     (u_host.rdata),
+      .o_axil_rresp     (u_host.rresp),
+      .o_setup          (setup),
+      .o_commit_pending (commit_pending),
       .o_shadow_user_len(shadow_user_len),
-      .i_commit        (commit),
-      .o_channel_id    (channel_id),
-      .o_push          (push),
-      .o_push_desc     (push_desc),
-      .o_abort         (abort),
-      .i_queue_full    (queue_full),
-      .i_queue_count   (queue_count),
-      .i_status        (status_word),
-      .i_irq_set       (irq_set),
-      .o_irq           (irq),
-      .i_counters      (counters),
-      .o_windows       (windows),
-      .i_ring_wr       (ring_wr),
-      .o_ring_rd       (ring_rd),
-      .o_user_we       (user_we),
-      .o_user_addr     (user_addr),
-      .o_user_wdata    (user_wdata)
+      .i_commit         (commit),
+      .o_channel_id     (channel_id),
+      .o_push           (push),
+      .o_push_desc      (push_desc),
+      .o_abort          (abort),
+      .i_queue_full     (queue_full),
+      .i_queue_count    (queue_count),
+      .i_status         (status_word),
+      .i_irq_set        (irq_set),
+      .o_irq            (irq),
+      .i_counters       (counters),
+      .i_pred_err       (pred_err),
+      .o_windows        (windows),
+      .i_ring_wr        (ring_wr),
+      .o_ring_rd        (ring_rd),
+      .o_user_we        (user_we),
+      .o_user_addr      (user_addr),
+      .o_user_wdata     (user_wdata)
   );
 
   wgx_cmd_queue u_cmd_queue (
@@ -135,39 +140,42 @@ module tb;
   );
 
   wgx_cmd_ctrl u_cmd_ctrl (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_read_gate      (read_gate),
-      .i_index          (index),
-      .i_head_valid     (head_valid),
-      .i_head           (head_desc),
-      .o_pop            (pop),
-      .i_queue_empty    (queue_empty),
-      .i_queue_count    (queue_count),
-      .i_abort          (abort),
-      .i_abort_desc     (push_desc),
-      .i_setup          (setup),
-      .i_commit_pending (commit_pending),
-      .i_shadow_user_len(shadow_user_len),
-      .o_commit         (commit),
-      .i_channel_id     (channel_id),
-      .i_windows        (windows),
-      .o_ctx            (ctx),
-      .i_counters       (counters),
-      .i_saturated      (saturated),
-      .i_meas_done      (meas_done),
-      .i_gate_summary   (summary),
-      .i_slip_unresolved(slip_unresolved),
-      .o_count_stop     (count_stop),
-      .o_eng_cmd        (eng_cmd),
-      .i_eng_rsp        (eng_rsp),
-      .o_rec_req        (rec_req),
-      .i_rec_rsp        (rec_rsp),
-      .i_ring_full      (ring_full),
-      .i_data_req       (data_req),
-      .i_data_rsp       (data_rsp),
-      .o_status         (status_word),
-      .o_irq_set        (ctrl_irq_set)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_read_gate         (read_gate),
+      .i_index             (index),
+      .i_head_valid        (head_valid),
+      .i_head              (head_desc),
+      .o_pop               (pop),
+      .i_queue_empty       (queue_empty),
+      .i_queue_count       (queue_count),
+      .i_abort             (abort),
+      .i_abort_desc        (push_desc),
+      .i_setup             (setup),
+      .i_commit_pending    (commit_pending),
+      .i_shadow_user_len   (shadow_user_len),
+      .o_commit            (commit),
+      .i_channel_id        (channel_id),
+      .i_windows           (windows),
+      .o_ctx               (ctx),
+      .i_counters          (counters),
+      .i_saturated         (saturated),
+      .i_meas_done         (meas_done),
+      .i_gate_summary      (summary),
+      .i_slip_unresolved   (slip_unresolved),
+      .i_pred_err          (pred_err),
+      .i_pred_err_saturated(pred_sat),
+      .i_np_taps           (np_taps),
+      .o_count_stop        (count_stop),
+      .o_eng_cmd           (eng_cmd),
+      .i_eng_rsp           (eng_rsp),
+      .o_rec_req           (rec_req),
+      .i_rec_rsp           (rec_rsp),
+      .i_ring_full         (ring_full),
+      .i_data_req          (data_req),
+      .i_data_rsp          (data_rsp),
+      .o_status            (status_word),
+      .o_irq_set           (ctrl_irq_set)
   );
 
   // -------------------------------------------------------------------------
@@ -232,14 +240,14 @@ module tb;
                              int abort_delay = 6, bit keep_status = 0, bit open_region = 0,
                              logic [3:0] flags = '0);
     case (engine)
-      ENG_PRIMARY: u_primary_unit.configure(manual, delay, status, abort_delay, keep_status,
-                                            open_region, flags);
-      ENG_CAPTURE: u_capture_unit.configure(manual, delay, status, abort_delay, keep_status,
-                                            open_region, flags);
-      ENG_STREAM:  u_stream_unit.configure(manual, delay, status, abort_delay, keep_status,
-                                           open_region, flags);
-      default:     u_histo_unit.configure(manual, delay, status, abort_delay, keep_status,
-                                          open_region, flags);
+      ENG_PRIMARY:
+      u_primary_unit.configure(manual, delay, status, abort_delay, keep_status, open_region, flags);
+      ENG_CAPTURE:
+      u_capture_unit.configure(manual, delay, status, abort_delay, keep_status, open_region, flags);
+      ENG_STREAM:
+      u_stream_unit.configure(manual, delay, status, abort_delay, keep_status, open_region, flags);
+      default:
+      u_histo_unit.configure(manual, delay, status, abort_delay, keep_status, open_region, flags);
     endcase
   endtask
 
@@ -325,15 +333,16 @@ module tb;
   logic first_seen = 0;
   int   start_delay = -1;
   int   stop_pulses = 0;
-  cnt_t cnt_r            [NUM_COUNTERS];
+  cnt_t cnt_r            [NUM_LIVE_COUNTERS];
 
   always_comb begin
     for (int i = 0; i < NUM_COUNTERS; i++) counters[i] = cnt_r[i];
+    pred_err = cnt_r[CNT_PRED_ERR];
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < NUM_COUNTERS; i++) cnt_r[i] <= '0;
+      for (int i = 0; i < NUM_LIVE_COUNTERS; i++) cnt_r[i] <= '0;
       counting    <= 1'b0;
       first_seen  <= 1'b0;
       start_delay <= -1;
@@ -342,10 +351,10 @@ module tb;
       if (ctx.measure && ctx.cmd_first && !first_seen) start_delay <= 8;
       else if (start_delay > 0) start_delay <= start_delay - 1;
       if (start_delay == 1) begin
-        for (int i = 0; i < NUM_COUNTERS; i++) cnt_r[i] <= '0;
+        for (int i = 0; i < NUM_LIVE_COUNTERS; i++) cnt_r[i] <= '0;
         counting <= 1'b1;
       end else if (counting && !count_stop && !meas_done) begin
-        for (int i = 0; i < NUM_COUNTERS; i++) cnt_r[i] <= cnt_r[i] + cnt_t'(i) + 1'b1;
+        for (int i = 0; i < NUM_LIVE_COUNTERS; i++) cnt_r[i] <= cnt_r[i] + cnt_t'(i) + 1'b1;
       end
       if (count_stop || meas_done) begin
         counting    <= 1'b0;
@@ -364,6 +373,7 @@ module tb;
     logic [15:0]           cookie;
     logic [3:0]            cause;
     bit                    with_counters;
+    bit                    det_mode;
     logic [3:0]            flags;
     logic [AXI_ADDR_W-1:0] address;
     logic [31:0]           length;
@@ -387,6 +397,7 @@ module tb;
     e.cookie        = cookie;
     e.cause         = cause;
     e.with_counters = with_counters;
+    e.det_mode      = 1'b0;
     e.flags         = '0;
     e.address       = '0;
     e.length        = '0;
@@ -406,6 +417,7 @@ module tb;
     e.cookie        = cookie;
     e.cause         = DERR_NONE;
     e.with_counters = 0;
+    e.det_mode      = 1'b0;
     e.flags         = flags;
     e.address       = win_base[client_of(engine)] + AXI_ADDR_W'({offset[31:8], 8'h00});
     e.length        = length;
@@ -429,7 +441,7 @@ module tb;
     end
     exp_word = {20'h0, e.cause, 4'h0, e.flags};
     if (e.with_counters) begin
-      exp_word[0] = |saturated;
+      exp_word[0] = |{pred_sat, saturated};
       exp_word[2] = exp_word[2] | slip_unresolved;
     end
     if (rec_words[1] !== exp_word) begin
@@ -440,7 +452,7 @@ module tb;
       $error("record %0d sequence %0d", records_seen, rec_words[2]);
       errors++;
     end
-    exp_word = e.with_counters ? 32'(saturated) : 32'h0;
+    exp_word = e.with_counters ? 32'({pred_sat, saturated}) : 32'h0;
     if (rec_words[3] !== exp_word) begin
       $error("record %0d saturated %h, expected %h", records_seen, rec_words[3], exp_word);
       errors++;
@@ -462,6 +474,15 @@ module tb;
     if (rec_words[58] !== e.length) begin
       $error("record %0d length %h, expected %h", records_seen, rec_words[58], e.length);
       errors++;
+    end
+    // A measure gives its mode, the taps at its end and PRED_ERR
+    if (e.opcode == OP_MEASURE && e.cause == DERR_NONE && e.status != ST_FLUSHED) begin
+      e.result[0] = 32'(e.det_mode);
+      e.result[1] = {7'h0, exp_end_taps[1], 7'h0, exp_end_taps[0]};
+    end
+    if (e.with_counters) begin
+      e.result[2] = cnt_r[CNT_PRED_ERR][31:0];
+      e.result[3] = 32'(cnt_r[CNT_PRED_ERR][CNT_W-1:32]);
     end
     for (int w = 0; w < RESULT_WORDS; w++) begin
       if (rec_words[59+w] !== e.result[w]) begin
@@ -567,7 +588,7 @@ module tb;
     if (a >= 12'h020 && a <= 12'h03C) return K_WO;
     if (a >= 12'h100 && a < 12'h200 && setup_mask(a) != 0) return K_RW;
     if (a >= 12'h200 && a < 12'h250 && a[3:0] != 4'hC) return K_RW;
-    if (a >= 12'h300 && a < 12'h300 + 8 * NUM_COUNTERS) return K_COUNTER;
+    if (a >= 12'h300 && a < 12'h300 + 8 * NUM_LIVE_COUNTERS) return K_COUNTER;
     if (a >= 12'h800 && a <= 12'h9FC) return K_USER;
     return K_NONE;
   endfunction
@@ -596,7 +617,9 @@ module tb;
       12'h18C: return 32'hFFFF_FFFF;
       12'h190: return 32'h0000_001F;
       12'h194: return 32'h0000_1FFF;
-      12'h198: return 32'h0000_0137;
+      12'h198: return 32'h0000_0337;
+      12'h19C: return 32'h01FF_01FF;
+      12'h1A0: return 32'h0000_1F03;
       default: begin
         if (a >= 12'h130 && a <= 12'h154) return 32'h0000_03FF;
         if (a >= 12'h160 && a <= 12'h16C) return 32'h0000_03FF;
@@ -648,6 +671,7 @@ module tb;
       12'h190: return 32'd4;
       12'h194: return 32'd4096;
       12'h198: return 32'h13;
+      12'h1A0: return 32'h800;
       default: return 32'h0;
     endcase
   endfunction
@@ -995,8 +1019,69 @@ module tb;
     check(high == {16'h0, sampled[47:32]}, "high word after another counter's low read");
     rd(12'h324, high);
     check(high == 32'h1234, "counter 4 high");
+    // Counter 26, PRED_ERR, follows the same capture rule
+    cnt_r[CNT_PRED_ERR] = 48'hA5A5_0000_0001;
+    rd(12'h3D0, low);
+    check(low == 32'h0000_0001, "PRED_ERR low");
+    cnt_r[CNT_PRED_ERR] = 48'h5A5A_FFFF_FFFF;
+    rd(12'h3D4, high);
+    check(high == 32'hA5A5, "PRED_ERR high word captured by its low read");
+    rd(12'h3D4, high);
+    check(high == 32'h5A5A, "PRED_ERR high word live after the pair");
+    rd_check(12'h3D8, 32'h0, AXI_RESP_SLVERR);
     ramp       = 1'b0;
     cnt_manual = 1'b0;
+    do_reset();
+  endtask
+
+  task automatic test_np_results();
+    desc_t d;
+    $display("test: noise-predictive mode, PRED_ERR and measure result words");
+    // NP_TAPS and NP_CTRL reach the committed setup
+    wr(12'h19C, 32'h0100_00FF);
+    wr(12'h1A0, 32'h0000_1503);
+    rd_check(12'h19C, 32'h0100_00FF);
+    rd_check(12'h1A0, 32'h0000_1503);
+    wr(12'h008, 32'h1);
+    d    = measure_desc(16'h5C00, 48'd0, PAT_PRBS7, TGT_EPR4, 1);
+    d[1] = d[1] | 32'h200;
+    push_desc_words(d);
+    wait_status(0, 1);
+    gate_rise();
+    check(ctx.measure && ctx.det_mode == DET_NP, "NP measure gate");
+    check(
+        setup.np_taps[0] == 9'sd255 && setup.np_taps[1] == -9'sd256 && setup.np_adapt &&
+          setup.np_freeze && setup.np_mu_shift == 5'd21,
+        "NP setup committed");
+    gate_fall();
+    // The taps of the end are kept, later ones are not
+    np_taps      = {-9'sd7, 9'sd100};
+    exp_end_taps = np_taps;
+    pred_sat     = 1'b1;
+    idle(20);
+    exact_stop();
+    np_taps = {9'sd3, -9'sd1};
+    expected.push_back('{opcode: OP_MEASURE, status: ST_DONE, cookie: 16'h5C00,
+                       cause: DERR_NONE, with_counters: 1, det_mode: 1, flags: '0, address: '0,
+                       length: '0, result: '0});
+    wait_records();
+    check(cnt_r[CNT_PRED_ERR] != '0, "PRED_ERR stand-in counted");
+    // The measure's end is an abort here
+    d = measure_desc(16'h5C01, 48'd0);
+    push_desc_words(d);
+    wait_status(0, 1);
+    gate_rise();
+    check(ctx.det_mode == DET_ML, "ML measure gate");
+    gate_fall();
+    exp_end_taps = np_taps;
+    stage_abort(16'h5C02);
+    expect_record(OP_MEASURE, ST_ABORTED, 16'h5C01, DERR_NONE, 1);
+    expect_record(OP_ABORT, ST_DONE, 16'h5C02);
+    wr(12'h03C, 32'h0);
+    wait_records();
+    pred_sat     = 1'b0;
+    np_taps      = '0;
+    exp_end_taps = '0;
     do_reset();
   endtask
 
@@ -1323,12 +1408,10 @@ module tb;
     push_check(average_desc(16'hD0A5, PAT_USER, 1, 1, 32'h0, 32'h0), ST_DESC_ERROR, DERR_PERIOD);
     commit_user_len(13'd2047);
     push_ok(average_desc(16'hD0A6, PAT_USER, 1, 7, 32'h0, 32'd8464));
-    push_check(average_desc(16'hD0A7, PAT_USER, 1, 7, 32'h0, 32'd8448), ST_DESC_ERROR,
-               DERR_WINDOW);
+    push_check(average_desc(16'hD0A7, PAT_USER, 1, 7, 32'h0, 32'd8448), ST_DESC_ERROR, DERR_WINDOW);
     commit_user_len(13'd200);
     push_ok(average_desc(16'hD0A8, PAT_USER, 4, 3, 32'h0, 32'd4240));
-    push_check(average_desc(16'hD0A9, PAT_USER, 4, 3, 32'h0, 32'd4224), ST_DESC_ERROR,
-               DERR_WINDOW);
+    push_check(average_desc(16'hD0A9, PAT_USER, 4, 3, 32'h0, 32'd4224), ST_DESC_ERROR, DERR_WINDOW);
 
     // A command that will commit a pending setup is checked with its shadow
     // USER_LEN, any other with the committed one
@@ -1819,11 +1902,11 @@ module tb;
   endtask
 
   task automatic test_push_abort_timing();
-    int unsigned w;
-    int unsigned w2;
-    int unsigned r;
-    logic [31:0] data;
-    desc_t       d;
+    int unsigned        w;
+    int unsigned        w2;
+    int unsigned        r;
+    logic        [31:0] data;
+    desc_t              d;
     $display("test: push and abort against the next accesses");
     do_reset();
 
@@ -1850,8 +1933,8 @@ module tb;
         read_queue_now(data, r);
       end
       check(r == w + lag, $sformatf("read %0d cycles after the push, planned %0d", r - w, lag));
-      check(data == ((lag == 0) ? 32'h200 : (lag == 1) ? 32'h001 : 32'h003),
-            $sformatf("queue status %h read %0d cycles after a push", data, lag));
+      check(data == ((lag == 0) ? 32'h200 : (lag == 1) ? 32'h001 : 32'h003), $sformatf(
+            "queue status %h read %0d cycles after a push", data, lag));
       release_host();
     end
     rd_check(12'h040, 32'h003);
@@ -1865,8 +1948,8 @@ module tb;
     d = measure_desc(16'hD101, 48'd0);
     offer_write(12'h03C, 32'h0, w);
     read_queue_now(data, r);
-    check(r == w + 1 && data == 32'h003,
-          $sformatf("queue status %h in the cycle after an abort", data));
+    check(r == w + 1 && data == 32'h003, $sformatf(
+          "queue status %h in the cycle after an abort", data));
     release_host();
     stage_abort(16'hD102);
     offer_write(12'h03C, 32'h0, w);
@@ -1920,8 +2003,8 @@ module tb;
       rd_check(12'h040, 32'h200);
       rd_check(12'h00C, 32'h0);
       idle(100);
-      check(records_seen == 0 && stub_arms(ENG_PRIMARY) == 0,
-            $sformatf("record or arm after a reset behind a push or abort (variant %0d)", variant));
+      check(records_seen == 0 && stub_arms(ENG_PRIMARY) == 0, $sformatf(
+            "record or arm after a reset behind a push or abort (variant %0d)", variant));
     end
     do_reset();
   endtask
@@ -1932,7 +2015,9 @@ module tb;
   task automatic wait_arms(int engine, int count, int timeout = 400);
     int t;
     t = 0;
-    while (stub_arms(engine) < count && t < timeout) begin
+    while (stub_arms(
+        engine
+    ) < count && t < timeout) begin
       @(negedge clk);
       t++;
     end
@@ -2036,11 +2121,11 @@ module tb;
 
   // Gate log: own and tag of every engine in the context of each gate
   task automatic check_own(int engine, bit own, string what);
-    check(ctx.engine[engine].own == own, $sformatf("%s: engine %0d own is %0d", what, engine,
-                                                   ctx.engine[engine].own));
+    check(ctx.engine[engine].own == own, $sformatf(
+          "%s: engine %0d own is %0d", what, engine, ctx.engine[engine].own));
     if (own) begin
-      check(ctx.engine[engine].tag == stub_tag(engine), $sformatf("%s: engine %0d tag", what,
-                                                                  engine));
+      check(ctx.engine[engine].tag == stub_tag(engine), $sformatf("%s: engine %0d tag", what, engine
+            ));
     end
   endtask
 
@@ -2150,11 +2235,12 @@ module tb;
   endtask
 
   task automatic check_defaults(pattern_e pattern, target_e target, bit adapt, string what);
-    check(!ctx.measure && !ctx.average && !ctx.cmd_first && ctx.bits_limit == '0 &&
-          !ctx.engine[ENG_PRIMARY].own, {what, ": unowned gate flags"});
+    check(
+        !ctx.measure && !ctx.average && !ctx.cmd_first && ctx.bits_limit == '0 &&
+          !ctx.engine[ENG_PRIMARY].own,
+        {what, ": unowned gate flags"});
     check(ctx.pattern == pattern && ctx.target_sel == target && ctx.eq_adapt == adapt, $sformatf(
-          "%s: pattern %0d target %0d adapt %0d", what, ctx.pattern, ctx.target_sel,
-          ctx.eq_adapt));
+          "%s: pattern %0d target %0d adapt %0d", what, ctx.pattern, ctx.target_sel, ctx.eq_adapt));
   endtask
 
   task automatic test_defaults();
@@ -2163,19 +2249,23 @@ module tb;
     rd_check(12'h198, 32'h13);
     gate_rise();
     check_defaults(PAT_PRBS15, TGT_EPR4, 0, "first gate after reset");
-    check(ctx.target[0] == 10'sd64 && ctx.target[1] == 10'sd64 && ctx.target[2] == -10'sd64 &&
-          ctx.target[3] == -10'sd64, "EPR4 taps of the defaults");
+    check(ctx.det_mode == DET_ML, "ML mode in unowned gates after reset");
+    check(
+        ctx.target[0] == 10'sd64 && ctx.target[1] == 10'sd64 && ctx.target[2] == -10'sd64 &&
+          ctx.target[3] == -10'sd64,
+        "EPR4 taps of the defaults");
     gate_fall();
 
     // New defaults take effect with the commit of a measure
     wr(12'h198, 32'hFFFF_FFE5);
-    rd_check(12'h198, 32'h125);
+    rd_check(12'h198, 32'h325);
     wr(12'h008, 32'h1);
     push_desc_words(measure_desc(16'h3A00, 48'd0, PAT_PRBS11, TGT_PR4, 1));
     wait_status(0, 1);
     gate_rise();
     check(ctx.measure && ctx.pattern == PAT_PRBS11 && ctx.target_sel == TGT_PR4 && ctx.eq_adapt,
           "measure gate takes its descriptor");
+    check(ctx.det_mode == DET_ML, "measure gate takes det_mode of its descriptor");
     check(setup.default_pattern == PAT_PRBS31, "DEFAULTS commit");
     gate_fall();
     stage_abort(16'h3A01);
@@ -2185,6 +2275,7 @@ module tb;
     wait_records();
     gate_rise();
     check_defaults(PAT_PRBS31, TGT_CUSTOM, 1, "gate after the measure");
+    check(ctx.det_mode == DET_NP, "DEFAULTS det_mode in an unowned gate");
     check(ctx.target == setup.custom_target, "custom taps of the defaults");
     gate_fall();
 
@@ -2193,13 +2284,15 @@ module tb;
     set_windows();
     stub_config(ENG_PRIMARY, 1);
     d    = average_desc(16'h3B00, PAT_PRBS9, 4, 2, 32'h0, 32'h0);
-    d[1] = {23'h0, 1'b0, 2'b00, TGT_PR4, 1'b0, PAT_PRBS9};
+    d[1] = {22'h0, 1'b1, 1'b0, 2'b00, TGT_PR4, 1'b0, PAT_PRBS9};
     push_desc_words(d);
     wait_arms(ENG_PRIMARY, 1);
     gate_rise();
-    check(ctx.average && !ctx.measure && ctx.cmd_first && ctx.pattern == PAT_PRBS9 &&
+    check(
+        ctx.average && !ctx.measure && ctx.cmd_first && ctx.pattern == PAT_PRBS9 &&
           ctx.target_sel == TGT_PR4 && !ctx.eq_adapt && ctx.engine[ENG_PRIMARY].own,
-          "first average gate");
+        "first average gate");
+    check(ctx.det_mode == DET_NP, "average gate takes det_mode of its descriptor");
     gate_fall();
     gate_rise();
     check(ctx.average && !ctx.cmd_first, "second average gate");
@@ -2240,8 +2333,10 @@ module tb;
       push_desc_words(make_desc(OP_SCOPE, 16'h4A05));
       wait_arms(ENG_HISTO, 1);
       gate_rise();
-      check(ctx.engine[ENG_STREAM].own && ctx.engine[ENG_HISTO].own &&
-            ctx.engine[ENG_CAPTURE].own && (ctx.measure || ctx.average), "all four own the gate");
+      check(
+          ctx.engine[ENG_STREAM].own && ctx.engine[ENG_HISTO].own &&
+            ctx.engine[ENG_CAPTURE].own && (ctx.measure || ctx.average),
+          "all four own the gate");
       check_status_busy(4'b1111);
       stage_abort(16'h4A06);
       if (variant == 0) begin
@@ -2414,8 +2509,8 @@ module tb;
     rec_ready_pct = 60;
     stub_defaults();
     win_base = '{default: '0};
-    check(!irq && !rec_req.valid && queue_empty && !ctx.average && !count_stop &&
-          ctx.engine == '0, "state after reset");
+    check(!irq && !rec_req.valid && queue_empty && !ctx.average && !count_stop && ctx.engine == '0,
+          "state after reset");
     check(channel_id == 2'd1, "write in the first cycle after reset");
     rd_check(12'h00C, 32'h10);
     rd_check(12'h040, 32'h200);
@@ -2456,6 +2551,7 @@ module tb;
     test_engine_dispatch();
     test_gate_ownership();
     test_defaults();
+    test_np_results();
     test_abort_all_engines();
     test_ring_full();
     test_record_fields();
