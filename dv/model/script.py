@@ -21,8 +21,8 @@ REG = {
     "TARGET_GAIN": 0x15C, "TARGET_TAP0": 0x160, "SYNC_MARK": 0x170,
     "SYNC_CTRL": 0x174, "SYNC_WINDOW": 0x178, "CHK_VERIFY": 0x180,
     "CHK_SLIP": 0x184, "CHK_LIMITS": 0x188, "CHK_LOCK_BITS": 0x18C,
-    "EVENT_GAP": 0x190, "USER_LEN": 0x194, "DEFAULTS": 0x198, "HIST_MAP": 0x1A0,
-    "CAP_LEVEL": 0x1A8, "CAP_POSITION": 0x1AC, "DMA_WINDOW0": 0x200,
+    "EVENT_GAP": 0x190, "USER_LEN": 0x194, "DEFAULTS": 0x198, "NP_TAPS": 0x19C,
+    "NP_CTRL": 0x1A0, "DMA_WINDOW0": 0x200,
     "RING_WR": 0x250, "RING_RD": 0x254, "COUNTER0": 0x300,
     "USER_PATTERN": 0x800,
 }
@@ -37,7 +37,7 @@ SETUP_RESET = {
     "SYNC_MARK": 0x1ACFFC1D, "SYNC_CTRL": 3, "SYNC_WINDOW": 0x08000000,
     "CHK_VERIFY": 64, "CHK_SLIP": 0x00400400, "CHK_LIMITS": 0x00040404,
     "CHK_LOCK_BITS": 100000, "EVENT_GAP": 4, "USER_LEN": 4096,
-    "HIST_MAP": 0x00000002, "CAP_LEVEL": 0, "CAP_POSITION": 0,
+    "NP_TAPS": 0, "NP_CTRL": 0x00000800,
 }
 for _i in range(10):
     SETUP_RESET[f"EQ_TAP{_i}"] = 256 if _i == 4 else 0
@@ -46,6 +46,9 @@ for _i, _v in enumerate((64, 64, -64, -64)):
 
 OKAY = 0
 SLVERR = 2
+
+# Counter 26 of a record, PRED_ERR in the measure's result words
+PRED_ERR = 26
 
 OPCODE = {"measure": 1, "average": 2, "scope": 3, "stream": 4, "histo": 5, "abort": 6}
 RECORD_BYTES = 256
@@ -146,6 +149,9 @@ class Script:
 
     def cnt(self, number, index, value):
         self.add("cnt", hex_word(number), hex_word(index), hex_word(value, 48))
+
+    def cnteq(self, number, index, other):
+        self.add("cnteq", hex_word(number), hex_word(index), hex_word(other))
 
     def cntrange(self, number, index, low, high):
         self.add("cntrange", hex_word(number), hex_word(index), hex_word(low, 48),
@@ -258,9 +264,14 @@ class Script:
             else:
                 self.cnt(number, i, measure.counters[i] & ((1 << 48) - 1))
         saturated = sum(1 << i for i, s in enumerate(measure.saturated) if s)
+        # ML mode: eps = e, so PRED_ERR is MSE, and the predictor taps stay
+        # at the NP_TAPS reset value
+        saturated |= (saturated >> checker.COUNTER["MSE"] & 1) << PRED_ERR
         self.rec(number, 3, saturated)
-        for word in range(59, 64):
-            self.rec(number, word, 0)
+        self.rec(number, 59, 0)
+        self.rec(number, 60, 0)
+        self.cnteq(number, PRED_ERR, checker.COUNTER["MSE"])
+        self.rec(number, 63, 0)
 
     def write(self, path):
         with open(path, "w") as handle:

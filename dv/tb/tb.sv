@@ -1165,6 +1165,10 @@ module tb;
           end
         end
         "cnt": check_counter(int'(arg[0]), int'(arg[1]), arg[2][CNT_W-1:0], arg[2][CNT_W-1:0]);
+        "cnteq": begin
+          logic [CNT_W-1:0] other = record_counter(int'(arg[0]), int'(arg[2]));
+          check_counter(int'(arg[0]), int'(arg[1]), other, other);
+        end
         "cntrange": check_counter(int'(arg[0]), int'(arg[1]), arg[2][CNT_W-1:0], arg[3][CNT_W-1:0]);
         "snr": check_snr(int'(arg[0]), longint'(arg[1]), longint'(arg[2]));
         "ber": check_ber(int'(arg[0]), longint'(arg[1]), longint'(arg[2]));

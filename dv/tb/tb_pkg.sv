@@ -109,8 +109,11 @@ package tb_pkg;
     return mem_word(record_address(number) + AXI_ADDR_W'(4 * word));
   endfunction
 
+  // Counter 26 of a record is PRED_ERR in the measure's result words
   function automatic logic [CNT_W-1:0] record_counter(int number, int index);
-    return {record_word(number, 5 + 2 * index) [15:0], record_word(number, 4 + 2 * index)};
+    int word;
+    word = (index == CNT_PRED_ERR) ? 61 : 4 + 2 * index;
+    return {record_word(number, word + 1) [15:0], record_word(number, word)};
   endfunction
 
 endpackage
