@@ -32,7 +32,8 @@ Counter Snapshot
 A read of a counter's low word holds bits 47:32 of that counter. The next read
 of the same counter's high word returns the held bits and releases them. Any
 other high-word read returns the live bits. Reads of other registers leave
-the held bits in place.
+the held bits in place. PRED_ERR is counter 26 at 0x3D0 and 0x3D4 and
+follows the same rule. Reads from 0x3D8 to 0x3FC are unmapped.
 
 Dispatch
 ========
@@ -82,8 +83,9 @@ pulse comes in cycle g + 1, and the context registers change at the end of
 that cycle, so both the context and the committed setup change in cycle
 g + 2. The resolved target taps follow the committed TARGET_GAIN and
 TARGET_TAP registers directly. A gate that no measure or average owns takes
-pattern, target and eq_adapt from DEFAULTS, with the measure, average and
-cmd_first flags clear and a zero bits limit. An index pulse counts for
+pattern, target, eq_adapt and det_mode from DEFAULTS, with the measure,
+average and cmd_first flags clear and a zero bits limit. A measure or
+average gate takes det_mode from word 1 of its descriptor. An index pulse counts for
 wait_index only when it is sampled after the command is armed and before the
 cycle in which the gate is first sampled high.
 
@@ -101,6 +103,24 @@ end, when statistics has settled.
 
 A measure aborted while armed never cleared the counters, so its record
 carries zero counters and zero saturation flags.
+
+The measure fills its result words itself, as listed below. The predictor
+taps are taken from the equalizer's o_np_taps in the cycle the measure ends
+(its end, sync or lock failure, or the abort), because later gates can load
+or adapt them before the record is written. PRED_ERR is read live while the
+record's beats go out, as the counters are.
+
+======= ====================================================================
+Word    Source
+======= ====================================================================
+59      det_mode of the descriptor, also for a measure aborted while armed
+60      o_np_taps in the end cycle, p1 in bits 8:0 and p2 in bits 24:16
+61, 62  PRED_ERR of statistics, zero when the record carries no counters
+63      Zero
+======= ====================================================================
+
+SATURATED bit 26 is the saturation flag of PRED_ERR, and FLAGS bit 0 is set
+when any of the 27 flags is set.
 
 A measure that reaches lock_fail_bits ends with LOCK_FAIL at the end of the
 gate in which the checker reported it, because the dispatcher learns of it
@@ -159,7 +179,8 @@ FLAGS 3:0    The unit's eng_rsp_t flags, ORed in
 ADDRESS      Window base plus region offset, taken when the command is armed
 LENGTH       Bytes counted by the DMA client, zero if the unit never opened
              its region
-RESULT       The unit's result words in its done cycle
+RESULT       The unit's result words in its done cycle, the primary
+             engine's own words for a measure (Measure Endings section)
 ============ =================================================================
 
 SEQUENCE counts every record issued since reset in 32 bits. Its bits 15:0

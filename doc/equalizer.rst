@@ -53,6 +53,8 @@ i_blk to o_y                   2
 o_y to o_align                 264
 i_chk to o_err                 3
 i_chk to the tap registers     7
+o_err to o_eps                 2 (PRED_LATENCY)
+o_err to the predictor taps    5
 ============================== ========
 
 A block's update is therefore in the taps 2 + 264 + 7 = 273 cycles after the
@@ -139,6 +141,75 @@ A copy is in use until the step of the gate's last block has been scaled,
 so the first block of the next gate with that tag may reach the filter no
 sooner than 272 cycles after the last block of the gate two before. Gates of 4,096
 bits always meet this, and an assertion checks it.
+
+Noise Predictor
+---------------
+
+wgx_eq_pred holds the two predictor taps p1 and p2, forms the prediction
+error eps(k) of every lane of o_err and adapts the taps with the block
+sign-LMS rule of the Noise-Predictive Detection section. Its taps leave on
+o_np_taps to the detector, and eps leaves on o_eps, a pblk_t with the header
+and checked mask of its error block, to statistics.
+
+The unit is a five-stage pipeline from o_err, as listed below.
+
+======= ====================================================================
+Stage   Work
+======= ====================================================================
+0       Error window e(k - 2) to e(k + 7), tap set of the block's tag, two
+        Booth products a lane
+1       Carry-save sum of five rows and one carry-propagate add, eps
+        registered and sent on o_eps
+2       Terms sgn(eps(k)) * e(k - i), carry-save tree and add, D(1) and D(2)
+3       Step D(i) * 2^16 / 2^mu_shift, clamped to 26 bits
+4       Accumulator add and saturation
+======= ====================================================================
+
+The products use the identity -p e = (~p) e + e, so that the row sum
+
+  u(k) = 128 e(k) + 127 + (~p1) e(k-1) + e(k-1) + (~p2) e(k-2) + e(k-2)
+
+equals 128 e(k) + 127 - p1 e(k-1) - p2 e(k-2), and eps(k) = floor(u(k) / 128)
+is bits 21:7 of u(k). No tap is negated in the loop. In a gate of ML mode
+the taps enter the products as zero, so eps(k) = e(k).
+
+============ ======== ==================================================
+Value        Bits     Format
+============ ======== ==================================================
+p(i)         9        Signed, 128 is 1.0, range -2.0 to 1.992
+e            12       Error of o_err
+u            22       Row sum, at most 1,310,847 in size
+eps          15       Signed, at most 10,240 in size
+D(i)         16       Signed, at most 16,384 in size
+Step         26       Clamped like the equalizer steps
+acc(i)       25       Signed, 16 fraction bits below the tap unit
+============ ======== ==================================================
+
+Lanes of eps at or past count read zero and add nothing to D. A block in
+cycle c reads the taps in force in that cycle, and its step is in the
+accumulators for blocks from cycle c + 5 on. Blocks closer than five cycles
+therefore see up to four steps fewer than the rule would give them one at a
+time. The unit test follows this timing exactly.
+
+Two tap sets are kept. When the first block of a gate reaches the filter,
+the unit copies det_mode, the adapt condition (NP mode, np_adapt and no
+np_freeze) and np_mu_shift into the context copy of the block's tag, as it
+does for the equalizer. A gate that loads takes the set that the gate before
+it does not use and loads NP_TAPS into it with a zero fraction, in the cycle
+the equalizer taps load. A gate that does not load shares the set of the
+gate before it, so adapted taps carry over and the last steps of the gate
+before land in them. The tail of a gate that is still in the error stage
+when a loading gate reaches the filter therefore keeps its own taps for its
+eps and its steps. Each set has a generation bit that a load toggles, and a
+step that was aimed at a set before its last load is dropped. A load wins
+over a step to its set in the same cycle.
+
+o_np_taps shows the set of the gate whose blocks enter the detector. It
+changes to a loaded set two cycles after the gate's first block reaches the
+filter, the cycle in which that block leaves on o_y, and follows every step
+to that set from the cycle after the step. An engine that takes the taps at
+a later point of its own pipeline must delay them by the same cycles as the
+block, or the last window of a gate can take the loaded taps of the next.
 
 Alignment Line
 --------------

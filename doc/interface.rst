@@ -1119,10 +1119,18 @@ step over the block's lanes 0 to count - 1, with sgn(0) = 0:
 
 Each tap is kept in a 25-bit accumulator with 16 fraction bits below the tap
 unit, loaded as p(i) * 2^16, and saturated at -256 * 2^16 and 256 * 2^16 - 1,
-so p(i) stays within -2.0 to 1.992. PRED_ERR sums eps(k)^2 over the checked
-bits of measured gates, with eps(k) formed from the taps of its block. In
-gates of ML mode eps(k) = e(k), so PRED_ERR adds what MSE adds. The record of a measure
-carries its mode, the taps in force when it ends and PRED_ERR.
+so p(i) stays within -2.0 to 1.992. The taps of a block are those in force
+when the error stage forms it. A block's step is in force for the blocks
+that the error stage forms from the fifth cycle after it on, so a block sees
+the steps of every block formed at least five cycles before it, and blocks
+that follow each other closely see the steps of their predecessors late. A
+gate that loads the taps leaves the taps of the gate before it to that
+gate's blocks still in the error stage, and their steps never reach the
+loaded taps.
+PRED_ERR sums eps(k)^2 over the checked bits of measured gates, with eps(k)
+formed from the taps of its block. In gates of ML mode eps(k) = e(k), so
+PRED_ERR adds what MSE adds. The record of a measure carries its mode, the
+taps in force in the cycle it ends and PRED_ERR.
 
 Sync Mark
 ---------

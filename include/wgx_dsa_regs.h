@@ -44,6 +44,8 @@
 #define WGX_EVENT_GAP               0x190u
 #define WGX_USER_LEN                0x194u
 #define WGX_DEFAULTS                0x198u
+#define WGX_NP_TAPS                 0x19Cu
+#define WGX_NP_CTRL                 0x1A0u
 
 #define WGX_DMA_BASE_LO(c)          (0x200u + 16u * (c))
 #define WGX_DMA_BASE_HI(c)          (0x204u + 16u * (c))
@@ -68,6 +70,7 @@
 #define WGX_USER_PATTERN_WORDS      128u
 #define WGX_USER_PATTERN_BITS       4096u
 #define WGX_NUM_COUNTERS            26u
+#define WGX_NUM_LIVE_COUNTERS       27u
 #define WGX_RECORD_BYTES            256u
 #define WGX_RECORD_WORDS            64u
 
@@ -197,7 +200,18 @@
 #define WGX_DEFAULTS_TARGET_SHIFT          4
 #define WGX_DEFAULTS_TARGET_MASK           0x3u
 #define WGX_DEFAULTS_EQ_ADAPT              (1u << 8)
+#define WGX_DEFAULTS_DET_MODE              (1u << 9)
 #define WGX_DEFAULTS_RESET                 0x13u
+
+#define WGX_NP_TAP0_SHIFT                  0
+#define WGX_NP_TAP1_SHIFT                  16
+#define WGX_NP_TAP_MASK                    0x1FFu
+#define WGX_NP_TAP_ONE                     128
+#define WGX_NP_CTRL_ADAPT                  (1u << 0)
+#define WGX_NP_CTRL_FREEZE                 (1u << 1)
+#define WGX_NP_CTRL_MU_SHIFT_SHIFT         8
+#define WGX_NP_CTRL_MU_SHIFT_MASK          0x1Fu
+#define WGX_NP_CTRL_RESET                  0x800u
 
 /* ---------------------------------------------------------------------------
  * DMA windows and record ring
@@ -226,6 +240,7 @@
 #define WGX_CNT_ENERGY              8u
 #define WGX_CNT_MSE                 9u
 #define WGX_CNT_EVENT(len)          (9u + (len))
+#define WGX_CNT_PRED_ERR            26u
 #define WGX_CNT_HI_MASK             0xFFFFu
 
 /* ---------------------------------------------------------------------------
@@ -253,6 +268,10 @@
 #define WGX_DESC_TARGET_SHIFT       4
 #define WGX_DESC_TARGET_MASK        0x3u
 #define WGX_DESC_EQ_ADAPT           (1u << 8)
+#define WGX_DESC_DET_MODE           (1u << 9)
+
+#define WGX_DET_ML                  0u
+#define WGX_DET_NP                  1u
 
 #define WGX_PAT_PRBS7               0u
 #define WGX_PAT_PRBS9               1u
@@ -369,6 +388,11 @@
 #define WGX_REC_FLAG_CAUSE_MASK     0xFu
 
 /* Result words, index n of WGX_REC_RESULT(n) */
+#define WGX_RES_MEASURE_DET_MODE    0u
+#define WGX_RES_MEASURE_NP_TAPS     1u
+#define WGX_RES_MEASURE_PRED_ERR_LO 2u
+#define WGX_RES_MEASURE_PRED_ERR_HI 3u
+
 #define WGX_RES_AVERAGE_PEAK        0u
 #define WGX_RES_AVERAGE_PEAK_TIME   1u
 #define WGX_RES_AVERAGE_PW50        2u
