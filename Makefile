@@ -226,7 +226,7 @@ mutants:
 	@$(MUTANTS) run
 
 mutant-draw:
-	@$(MUTANTS) draw $(UNIT) $(N)
+	@$(MUTANTS) draw $(UNIT) $(N) $(if $(SINCE),--since $(SINCE))
 
 tools-check:
 	@missing=0; \

@@ -16,7 +16,7 @@ JOBS=${JOBS:-$(nproc)}
 MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-900}
 
 usage() {
-  echo "usage: mutants.sh draw UNIT N | run [ID...] | run-one ID" >&2
+  echo "usage: mutants.sh draw UNIT N [--since COMMIT] | run [ID...] | run-one ID" >&2
   exit 2
 }
 
@@ -30,12 +30,18 @@ usage() {
 # "==", "!=" or a name containing state, valid or ready. Half of the draw
 # (rounded up) comes from control lines and the rest from the other logic
 # lines; shuf picks them with a random source made from a fixed seed, the
-# unit and the number of rows already drawn.
+# unit and the number of rows already drawn. With --since COMMIT only the
+# lines that git diff shows as added to the working files since COMMIT can be
+# drawn, and the seed also names the commit.
 draw() {
-  local unit=$1 count=$2
+  local unit=$1 count=$2 since=${3:-}
   [[ $count =~ ^[0-9]+$ ]] || usage
+  if [[ -n $since ]]; then
+    since=$(git -C "$ROOT" rev-parse --verify --quiet "$since^{commit}") ||
+      { echo "mutants.sh: no commit $3" >&2; exit 2; }
+  fi
   mkdir -p "$MUTANT_DIR"
-  (cd "$ROOT" && python3 - "$unit" "$count" "$TABLE" "$MUTANT_DIR" << 'PY'
+  (cd "$ROOT" && python3 - "$unit" "$count" "$TABLE" "$MUTANT_DIR" "$since" << 'PY'
 import hashlib
 import os
 import random
@@ -43,7 +49,7 @@ import re
 import subprocess
 import sys
 
-unit, count, table, work = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+unit, count, table, work, since = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 
 
@@ -177,6 +183,18 @@ def classify(path):
     return control, other
 
 
+def added_lines(path):
+    """Line numbers of path that git diff shows as added since the commit."""
+    result = subprocess.run(["git", "diff", "--unified=0", "--no-color", since, "--", path],
+                            capture_output=True, text=True, check=True)
+    added = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start = int(match.group(1))
+        length = 1 if match.group(2) is None else int(match.group(2))
+        added.update(range(start, start + length))
+    return added
+
+
 def load_rows():
     rows = []
     if os.path.exists(table):
@@ -198,11 +216,15 @@ unit_rows = [row for row in rows if row[1] == unit]
 control, other = [], []
 for path in read_list(list_path):
     more_control, more_other = classify(path)
+    if since:
+        fresh = added_lines(path)
+        more_control = [entry for entry in more_control if entry[1] in fresh]
+        more_other = [entry for entry in more_other if entry[1] in fresh]
     control += [entry for entry in more_control if (entry[0], entry[2]) not in taken]
     other += [entry for entry in more_other if (entry[0], entry[2]) not in taken]
 
 # Random source for shuf from a fixed seed
-seed = f"wgx_dsa mutants {unit} {len(unit_rows)}"
+seed = f"wgx_dsa mutants {unit} {len(unit_rows)}" + (f" since {since}" if since else "")
 source = os.path.join(work, f"random-source-{unit}")
 with open(source, "wb") as handle:
     for block in range(8192):
@@ -388,7 +410,15 @@ run() {
 }
 
 case ${1:-} in
-  draw) [[ $# -eq 3 ]] || usage; draw "$2" "$3" ;;
+  draw)
+    if [[ $# -eq 3 ]]; then
+      draw "$2" "$3"
+    elif [[ $# -eq 5 && $4 == --since ]]; then
+      draw "$2" "$3" "$5"
+    else
+      usage
+    fi
+    ;;
   run) shift; run "$@" ;;
   run-one) [[ $# -eq 2 ]] || usage; run_one "$2" ;;
   *) usage ;;
