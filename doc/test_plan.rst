@@ -33,7 +33,9 @@ common_arith           Carry-save tree, prefix adder, Booth multiply-add and sat
 cmdq_csr               Every register, queue full with a pop in the same cycle, abort in
                        every state and in the cycle a command completes, descriptor
                        errors, setup commit rules, counter snapshot reads, W1C against
-                       a set, reset in mid-traffic and an access right after reset
+                       a set, reset in mid-traffic and an access right after reset,
+                       NP_TAPS and NP_CTRL, det_mode in the gate context, counter 26
+                       and the measure's result words
 dma_random             Five clients at random, AXI port ready on 60 % of cycles, error
                        responses, burst, boundary and window rules, ring indices,
                        reset in mid-burst
@@ -53,6 +55,10 @@ equalizer_fir          Filter against a model, history reset at gate start
 equalizer_lms          LMS convergence on a known channel
 equalizer_align        Alignment line latency against the checker output
 equalizer_ctx          Two gates in flight with different targets
+equalizer_pred         Predictor taps and eps cycle by cycle against a Python model of
+                       the tap rule: steps that saturate both taps at both ends, ML and
+                       NP gates alternating in one command, np_adapt clear, np_freeze,
+                       loads against steps still in flight, dense and sparse blocks
 detector_stream        Bit-exact decisions against a Python Viterbi model, every target,
                        gates of 4,097 to 4,160 samples 64 cycles apart at full rate,
                        partial last blocks, gates ending mid-block, target changes
@@ -61,7 +67,7 @@ checker_prbs           Every PRBS, lock bound, constant streams never lock, eras
                        region, loss and relock, slips of 1 to 8 bits and beyond
 checker_user           User pattern lock, relock over 17 alignments, one-bit slip
 stats_count            Counters, events by length, exact stop at the bit limit,
-                       saturation at a reduced width
+                       saturation at a reduced width, PRED_ERR and its saturation
 averager_banks         Accumulator banks against a Python model: every class of period
                        mod 16, one to four phases, pass resume, new pass tags in
                        mid-period, DMA backpressure

@@ -60,7 +60,8 @@ module wgx_eq_pred
   // Two tap sets. A gate that loads takes the set that the gate before it
   // does not use, so the tail of that gate, still in the error stage, keeps
   // its own taps. A gate that does not load shares the set of the gate
-  // before it. gen_r tells steps aimed at a set before its last load.
+  // before it. A load toggles its set's generation, and a step that carries
+  // an older generation is dropped.
   pred_ctx_t [1:0]            ctx_r;
   logic      [1:0]            map_r;
   logic      [1:0]            gen_r;
