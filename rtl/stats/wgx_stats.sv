@@ -311,12 +311,16 @@ module wgx_stats
   // eps comes PRED_LATENCY cycles after the error block, one stage behind
   // stage 1, so the counted lanes of stage 1 wait one cycle for it. Its
   // three stages then end beside stage 5.
-  logic [ LANES-1:0]             pred_mask_r;
-  logic                          pred_valid_r;
-  logic [ LANES-1:0][ PSQ_W-1:0] pred_sq_r;
-  logic [       1:0][PSUM_W-1:0] pred_half_r;
-  logic [PSUM_W-1:0]             pred_total_r;
-  logic [       1:0][PSUM_W-1:0] pred_half_nxt;
+  logic [ LANES-1:0]                          pred_mask_r;
+  logic                                       pred_valid_r;
+  logic [ LANES-1:0][  PSQ_W-1:0]             pred_sq_r;
+  logic [       1:0][ PSUM_W-1:0]             pred_half_r;
+  logic [PSUM_W-1:0]                          pred_total_r;
+  logic [       1:0][ PSUM_W-1:0]             pred_half_nxt;
+  logic [       1:0][ PSUM_W-1:0]             pred_half_sum;
+  logic [       1:0][ PSUM_W-1:0]             pred_half_carry;
+  logic [       1:0][LANES/2-1:0][PSUM_W-1:0] pred_rows;
+  logic [PSUM_W-1:0]                          pred_total_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,21 +332,47 @@ module wgx_stats
     end
   end
 
-  always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      pred_half_nxt[h] = '0;
-      for (int j = 0; j < LANES / 2; j++) begin
-        pred_half_nxt[h] = pred_half_nxt[h] + PSUM_W'(pred_sq_r[LANES/2*h+j]);
-      end
+  // The wide sums use the prefix adder, as plain adds of this width miss
+  // the period.
+  for (genvar h = 0; h < 2; h++) begin : g_pred_half
+    for (genvar j = 0; j < LANES / 2; j++) begin : g_row
+      assign pred_rows[h][j] = PSUM_W'(pred_sq_r[LANES/2*h+j]);
     end
+
+    wgx_csa_tree #(
+        .ROWS (LANES / 2),
+        .WIDTH(PSUM_W)
+    ) u_tree (
+        .i_rows (pred_rows[h]),
+        .o_sum  (pred_half_sum[h]),
+        .o_carry(pred_half_carry[h])
+    );
+
+    wgx_add_fast #(
+        .WIDTH(PSUM_W)
+    ) u_add (
+        .i_a    (pred_half_sum[h]),
+        .i_b    (pred_half_carry[h]),
+        .i_carry(1'b0),
+        .o_sum  (pred_half_nxt[h])
+    );
   end
+
+  wgx_add_fast #(
+      .WIDTH(PSUM_W)
+  ) u_pred_total (
+      .i_a    (pred_half_r[0]),
+      .i_b    (pred_half_r[1]),
+      .i_carry(1'b0),
+      .o_sum  (pred_total_nxt)
+  );
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < LANES; j++) begin
       pred_sq_r[j] <= pred_mask_r[j] ? PSQ_W'(i_eps.eps[j] * i_eps.eps[j]) : '0;
     end
     pred_half_r  <= pred_half_nxt;
-    pred_total_r <= pred_half_r[0] + pred_half_r[1];
+    pred_total_r <= pred_total_nxt;
   end
 
   wgx_stats_cnt #(
