@@ -1259,6 +1259,8 @@ sync         checker        sblk_t         Bits, data mask, sync found or miss
 checker      equalizer,     cblk_t         Bits, reference, errors, lock, slips
              statistics
 equalizer    statistics     eblk_t         yhat, e and checked mask
+equalizer    statistics     pblk_t         eps and checked mask
+equalizer    detector       np_tap_t [1:0] Predictor taps in force, each cycle
 equalizer    averager,      ablk_t         x, y and offset stream aligned with
              capture                       the checker output
 ============ ============== ============== =====================================
@@ -1274,6 +1276,7 @@ Name         Cycles   From, to
 DET_LATENCY  256      Detector input block to detector output block
 CHK_LATENCY  8        Detector output block to checker output block
 ERR_LATENCY  3        Checker output block to equalizer error block
+PRED_LATENCY 2        Equalizer error block to prediction error block
 ============ ======== ========================================================
 
 The equalizer's alignment line delays x, y and the offset stream by
