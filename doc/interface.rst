@@ -1119,10 +1119,18 @@ step over the block's lanes 0 to count - 1, with sgn(0) = 0:
 
 Each tap is kept in a 25-bit accumulator with 16 fraction bits below the tap
 unit, loaded as p(i) * 2^16, and saturated at -256 * 2^16 and 256 * 2^16 - 1,
-so p(i) stays within -2.0 to 1.992. PRED_ERR sums eps(k)^2 over the checked
-bits of measured gates, with eps(k) formed from the taps of its block. In
-gates of ML mode eps(k) = e(k), so PRED_ERR adds what MSE adds. The record of a measure
-carries its mode, the taps in force when it ends and PRED_ERR.
+so p(i) stays within -2.0 to 1.992. The taps of a block are those in force
+when the error stage forms it. A block's step is in force for the blocks
+that the error stage forms from the fifth cycle after it on, so a block sees
+the steps of every block formed at least five cycles before it, and blocks
+that follow each other closely see the steps of their predecessors late. A
+gate that loads the taps leaves the taps of the gate before it to that
+gate's blocks still in the error stage, and their steps never reach the
+loaded taps.
+PRED_ERR sums eps(k)^2 over the checked bits of measured gates, with eps(k)
+formed from the taps of its block. In gates of ML mode eps(k) = e(k), so
+PRED_ERR adds what MSE adds. The record of a measure carries its mode, the
+taps in force in the cycle it ends and PRED_ERR.
 
 Sync Mark
 ---------
@@ -1251,6 +1259,8 @@ sync         checker        sblk_t         Bits, data mask, sync found or miss
 checker      equalizer,     cblk_t         Bits, reference, errors, lock, slips
              statistics
 equalizer    statistics     eblk_t         yhat, e and checked mask
+equalizer    statistics     pblk_t         eps and checked mask
+equalizer    detector       np_tap_t [1:0] Predictor taps in force, each cycle
 equalizer    averager,      ablk_t         x, y and offset stream aligned with
              capture                       the checker output
 ============ ============== ============== =====================================
@@ -1266,6 +1276,7 @@ Name         Cycles   From, to
 DET_LATENCY  256      Detector input block to detector output block
 CHK_LATENCY  8        Detector output block to checker output block
 ERR_LATENCY  3        Checker output block to equalizer error block
+PRED_LATENCY 2        Equalizer error block to prediction error block
 ============ ======== ========================================================
 
 The equalizer's alignment line delays x, y and the offset stream by
