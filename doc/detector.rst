@@ -14,16 +14,33 @@ holds samples 64k to 64k + 63 and is decided by window k, which covers samples
 Samples past the end of the gate are erasures with zero branch metrics. Every
 block leaves DET_LATENCY cycles after it entered, with its header unchanged.
 
-The RTL is split into four modules.
+Each gate runs in one of two modes, copied from det_mode of the gate context
+with the target. ML mode is the plain Viterbi detector of the target. NP mode
+is a noise-predictive detector of predictor order 2 on the same eight-state
+trellis, which whitens each window with the predictor taps on i_np_taps and
+keeps two older bits per state along its survivor path. Both modes run on
+one datapath, and an ML window is an NP window with both taps zero.
+
+The RTL is split into five modules.
 
 ================== ==================================================
 Module             Content
 ================== ==================================================
 wgx_detector       Engine array, block delay line, output selection
 wgx_det_sched      Input quantization, window rotation, buffer writes
-wgx_det_levels     Two target copies and their quantized branch levels
-wgx_det_engine     Input buffer, metric pipeline, ACS, traceback
+wgx_det_levels     Level unit: two context copies, taps, level table
+wgx_det_engine     Input buffer, whitening, metric pipeline, traceback
+wgx_det_acs        Add-compare-select with per-survivor bits
 ================== ==================================================
+
+The detector has one port beside the block stream and the gate context.
+
+================ ====== ========================================================
+Port             Width  Content
+================ ====== ========================================================
+i_np_taps        2 x 9  Predictor taps p1 (index 0) and p2 (index 1) in force
+                        in this cycle, signed, 128 is 1.0
+================ ====== ========================================================
 
 Quantization
 ============
@@ -83,9 +100,9 @@ add-compare-select lie within 4R = 63,504, which is below 2^16. The sign of
 the 17-bit difference therefore orders any two candidates, and the final
 best-state search uses the same rule.
 
-The ACS closes in one cycle. The branch metrics and their difference are
-registered ahead of it, so the loop holds one three-input 17-bit add for the
-compare, two 17-bit adds in parallel for the candidates and a select.
+These are the ranges of ML mode. The engine carries every quantity at the
+wider widths of the NP mode (section 5.6), which hold the ML ranges, so an ML
+window orders its candidates exactly as above.
 
 The first step of a window starts from equal metrics, which makes its result
 the smaller branch metric of each pair and its decision the sign of their
@@ -94,8 +111,7 @@ and selects it after the loop adders, instead of clearing the path metrics
 ahead of them, so the window start flag, which loads every metric bit, does
 not lengthen the loop. The decisions are registered once more before they
 are written to the survivor bank, because each bit fans out to every row of
-the flop array. The write therefore lands one cycle after its ACS step, three
-cycles before the traceback first reads the bank.
+the flop array. The write therefore lands one cycle after its ACS step.
 
 Tie Rule
 ========
@@ -106,6 +122,156 @@ The final state is the one with the smallest metric, and of equal metrics the
 lowest-numbered state. It is found by three rounds of pairwise compares in
 which the right-hand state wins only when strictly smaller. The Python model
 applies the same rules on exact integers.
+
+Noise-Predictive Mode
+=====================
+
+Taps, Mode and Table
+--------------------
+
+An engine takes its window's mode, taps, history and level table in the cycle
+in which it starts the window, in both modes, and keeps them until the last
+step of the window has passed the branch stage. The taps of window k are the
+values of i_np_taps in the cycle in which the block that starts the window
+enters the detector (input block 0 for window 0, input block 8k - 4 for
+window k of 1 or more). In a window of ML mode both taps are taken as 0,
+whatever i_np_taps holds.
+
+The level unit keeps one copy of the target and the mode per gate tag, loaded
+from i_ctx with the first block of the gate, and rebuilds the tables of both
+copies from them and from i_np_taps in every cycle through a five-stage
+pipeline. Every engine start reads the table of its own gate's copy built
+from the taps of the cycle named above. Taps or a mode that change while
+engines hold windows of two gates therefore reach only the windows that start
+later, and a window is decided with one tap set and one table throughout.
+
+Whitening
+---------
+
+Each engine whitens its window's samples with its taps p1 and p2 (signed,
+-256 to 255, in units of 1/128),
+
+::
+
+  z(k) = clip((128 yq(k) - p1 yq(k-1) - p2 yq(k-2) + 64) >> 7)
+
+where >> is an arithmetic shift (floor) and clip limits the result to the
+symmetric range -127 to +127. The two samples before the first step of a
+window come from the engine's history registers, which it loads at window
+start: samples 64k - 34 and 64k - 33 for window k of 1 or more, and zero for
+window 0, whose first step is sample 0 of the gate. Later steps use the
+previous samples of the same window. The z of an erased step is never used,
+because every later step of the window is erased as well. With p1 = p2 = 0,
+z(k) = yq(k).
+
+Whitened Levels
+---------------
+
+The whitened target is h = g * (1, -p1, -p2), six taps, so the ideal value
+of a sample depends on bits b(k) to b(k-5). The detector quantizes its
+levels as the ML level of the first four bits less a prediction part
+quantized tap by tap. With g0 to g3 the 10-bit target taps and g(-1) = g(4)
+= 0, the five prediction taps are
+
+::
+
+  q(j) = clip((p1 g(j-1) + p2 g(j-2) + 512) >> 10),   j = 1 to 5
+
+clipped to -63 to +63 (a step of 8 on the target scale and 1/128 on the
+taps). The 32 levels whose newest bit is 1 are indexed by m, which holds
+b(k-1) to b(k-5) in bits 4 to 0, with a(i) = 2 b(i) - 1:
+
+::
+
+  L(m) = Lml(m >> 2) - sum over j = 1 to 5 of a(k-j) q(j)
+
+where Lml(p) is the quantized, clipped ML level of section 2 with p holding
+b(k-1) to b(k-3). The other 32 levels are the negatives, -L(~m) for the
+branch whose newest bit is 0 and whose older bits are m, so the table stays
+exactly symmetric. The level unit forms the 32 squares L(m)^2. With
+p1 = p2 = 0 every q(j) is 0 and L(m) = Lml(m >> 2), so the levels, metrics
+and decisions are those of ML mode for every target.
+
+Per-Survivor Bits
+-----------------
+
+The state s holds b(k-1), b(k-2) and b(k-3) in bits 2, 1 and 0, as in ML
+mode. Each state also holds u(s), the bits b(k-4) and b(k-5) of its survivor
+path in bits 1 and 0. At the first step of every window, window 0 included,
+u is 0 for every state. The add-compare-select of next state s' takes its
+two candidates from the predecessors s = {s'[1:0], c} for c = 0 and 1, each
+on the branch n = {s'[2], s'[1:0], c, u(s)}, whose newest bit is s'[2] and
+whose m is {s'[1:0], c, u(s)}. The survivor's bits shift in from the picked
+predecessor:
+
+::
+
+  u(s') = {c, u(s)[1]}   for the picked c and its predecessor s
+
+Branch Metrics
+--------------
+
+The metric of branch n with newest bit 1 and older bits m is
+
+::
+
+  M = L(m)^2 - 2 z L(m)
+
+and that of the branch with newest bit 0 and older bits m is L(~m)^2 +
+2 z L(~m). Every step forms all 64 metrics. The products z L(m) are exact
+sums of the eight products z Lml(p) and the five products z q(j), with the
+signs of the bits of m. A step whose sample is erased has all 64 metrics
+zero and still runs the add-compare-select and shifts u.
+
+The tie rules are those of section 4. An add-compare-select takes c = 1 only
+when its candidate is strictly smaller. The first step of a window starts
+from equal metrics and u = 0, so its result is the smaller metric of each
+pair, c = 1 only when strictly smaller, and u(s') = {c, 0}. The final state
+and the traceback are those of ML mode, and the survivor bank holds the
+decisions c alone, since u follows from the path.
+
+Widths
+------
+
+The widths below follow from the tap range, magnitudes below 2, and the
+7-bit input.
+
+=================== ====== =====================================================
+Quantity            Bits   Range
+=================== ====== =====================================================
+Tap p1, p2          9      -256 to +255, 128 is 1.0
+Whitened sample z   8      -127 to +127
+Prediction tap q    7      -63 to +63
+Level L(m)          10     -378 to +378
+Level square        18     0 to 142,884, unsigned
+Product z L(m)      17     -48,006 to +48,006
+Branch metric       19     -16,129 to +238,896
+Metric difference   19     Difference of two branch metrics of a step,
+                           -255,025 to +255,025
+Path metric         21     Modulo 2^21, never normalized
+=================== ====== =====================================================
+
+A branch metric is (z - L)^2 - z^2, so for a given sample the metrics of one
+step differ by at most R = (127 + 378)^2 = 255,025. A state's path metric is
+at most the candidate through each of its predecessors, whichever of its four
+metrics the survivor bits select, and at least the smallest metric of the
+previous step plus the smallest branch metric. Any state is reached from any
+other in three steps, so the path metrics of one step lie within 3R, and the
+two candidates of an add-compare-select lie within 4R = 1,020,100, which is
+below 2^20. The sign of the 21-bit difference therefore orders any two
+candidates, and the final best-state search uses the same rule. The ML ranges
+of section 2 lie inside these.
+
+Add-Compare-Select
+------------------
+
+The 64 branch metrics are registered ahead of the loop. For each candidate
+the survivor bits of its predecessor, written by the previous step, select
+one of four metrics. The compare is decided by the sign of
+(PM1 - PM0) + (BM1 - BM0), formed from the two path metrics and the two
+selected branch metrics in carry-save form and one carry chain, in parallel
+with the two candidate sums. The pick then selects the new metric and the new
+survivor bits.
 
 Schedule
 ========
@@ -123,10 +289,13 @@ that starts in the last block of a gate decides no bits, but it keeps its
 engine, so the rotation stays simple. A last block with count 0 starts no
 window and writes nothing.
 
-Each engine latches its branch levels when its window starts. The levels come
-from one of two target copies chosen by the block tag. A copy is taken from
-i_ctx when the first block of a gate arrives, and the copies feed a two-stage
-level pipeline that is ready before the first window of the gate starts.
+Each engine latches its taps, history and level table when its window
+starts. The table comes from one of two context copies chosen by the block
+tag. A copy is taken from i_ctx when the first block of a gate arrives, and
+the copies feed the five-stage pipeline of the level unit, which is ready
+when the first window of the gate starts. The scheduler holds the last two
+samples of every block of a gate as the history of a window that starts in
+the next block, and zero at the first block.
 
 Engine Timeline
 ---------------
@@ -137,27 +306,40 @@ window enters the detector.
 ================ ================= ============================================
 Cycle            Window 0          Later windows
 ================ ================= ============================================
-t + 3            Start             Start
-t + 4            First fetch       First fetch
-t + 8 onward     ACS, step 32 on   ACS, step 0 on
-t + 103          Last ACS          (t + 135) Last ACS
-t + 104          Best state        (t + 136) Best state, three cycles
-t + 107          Traceback         (t + 139) Traceback, 96 reads
-t + 204          Decisions ready   (t + 236) Decisions ready
+t + 5            Start             Start
+t + 6            First fetch       First fetch
+t + 12 onward    ACS, step 32 on   ACS, step 0 on
+t + 107          Last ACS          (t + 139) Last ACS
+t + 108          Best state        (t + 140) Best state, three cycles
+t + 111          Traceback         (t + 143) Traceback, 96 reads
+t + 208          Decisions ready   (t + 240) Decisions ready
 ================ ================= ============================================
 
-The engine fetches one buffer row every eight steps and multiplies, forms
-branch metrics, pairs them per state and runs the ACS in the four following
-cycles. The traceback starts from the best state of step 127 and walks back
-to step 32 through the survivor bank of its window, while the next window of
-the engine writes the other bank. The 64 decided bits are kept in the engine
+The engine fetches one buffer row every eight steps. A step's sample passes
+six stages after its fetch.
+
+================ =============================================================
+Stage            Work
+================ =============================================================
+Read             Lane select, prediction p1 yq(k-1) + p2 yq(k-2)
+Whiten           z(k), rounded and clipped
+Multiply         Eight products z Lml(p) and five products z q(j)
+Sum              The 32 sums z L(m)
+Branch           The 64 branch metrics
+ACS              Add-compare-select and survivor bits
+================ =============================================================
+
+The traceback starts from the best state of step 127 and walks back to step
+32 through the survivor bank of its window, while the next window of the
+engine writes the other bank. The 64 decided bits are kept in the engine
 until its next traceback ends.
 
-A window on one engine can start 130 cycles after the previous one started.
-At 3.6 Gb/s plus 0.2 percent, sixteen windows take at least 136 cycles, so
-the rotation leaves six cycles of margin. Gates of the channel are far longer
-than sixteen blocks and at least 64 cycles apart, so a gate boundary only
-adds margin.
+A window on one engine can start 133 cycles after the previous one started,
+when the previous window's last step has reached the branch stage, the last
+stage that reads the table. At 3.6 Gb/s plus 0.2 percent, sixteen windows
+take at least 136 cycles, so the rotation leaves three cycles of margin.
+Gates of the channel are far longer than sixteen blocks and at least 64
+cycles apart, so a gate boundary only adds margin.
 
 Latency
 -------
@@ -165,9 +347,8 @@ Latency
 Block k leaves the detector D cycles after its input block 8k entered, and
 its decisions must be ready one cycle before. Input block 8k enters at least
 four cycles after input block 8k - 4, which started the window, so D must be
-at least 236 - 4 + 1 = 233 cycles. The unit test fails its readiness
-assertion at 232 and passes at 233. DET_LATENCY = 256 keeps 23 cycles of
-margin for later retiming of the ACS and traceback, and needs no change.
+at least 240 - 4 + 1 = 237 cycles in both modes. DET_LATENCY = 256 keeps 19
+cycles of margin and is the same in both modes.
 
 The output takes the 64 decisions of a block from its engine when the first
 input block of that block leaves, and the other seven input blocks use this
@@ -186,10 +367,12 @@ Input rate                     The samples of each window must arrive at one
                                per cycle or faster, so every row is written
                                before its fetch. The channel gives 4 to 7.5.
                                An assertion checks it.
-Window spacing on one engine   At least 130 cycles, checked by an assertion
+Window spacing on one engine   At least 133 cycles, checked by an assertion
 Window in the last block       Runs and keeps its engine, decides nothing
 Block outside a gate           Passed through with undefined bits and flagged
                                by an assertion on the block stream
+Taps outside a gate            Never read, since only a window start reads
+                               them
 Reset                          The output stays invalid for 253 cycles after
                                reset, until the delay line holds only blocks
                                that entered after reset
@@ -207,7 +390,15 @@ must decide without error past their first eight bits, short gates of 0 to
 all-zero and saturated gates, a reset in mid-gate, and twelve full-rate gates
 of 4,097 to 4,160 samples, 64 cycles apart, with changing targets and noise.
 The gate context moves on right after each first block, so the detector must
-use its own copy.
+use its own copy. Every gate of this test is of ML mode.
+
+The unit test detector_np plays streams of NP gates through the detector and
+checks every output block against the NP path of the same model. Its seeds
+cover taps at both ends of the range, taps that change in every block so
+that each window takes its own, ML and NP gates that alternate 64 cycles
+apart with the mode moving on after each first block, gates that end in
+mid-block with erased steps, noiseless gates, and NP gates with both taps
+zero whose bits must equal those of ML mode.
 
 The formal run dv/formal/detector/detector.sby checks a detector of four
 engines with 16-sample blocks and 8-sample warm-up and tail, at a latency of

@@ -1092,11 +1092,12 @@ with y(k) = 0 for k < 0, and decided against the whitened target
 h = (g0, g1, g2, g3) * (1, -p1, -p2), whose six taps make a sample's ideal
 value depend on bits k to k - 5. The detector keeps the eight states of
 bits k - 1 to k - 3 and, for each state, the two older bits of its survivor
-path. The taps of a window are those in force in the cycle in which its
-engine starts it, and the window keeps them and their levels to its end.
-Taps that change while engines hold windows of two gates, or a mode that
-changes between gates, therefore never mix within a window. The quantization,
-metric widths and tie rules are given in the Block Viterbi Detector document.
+path. The taps of a window are those in force in the cycle in which the
+block that starts the window enters the detector, and the window keeps them
+and their levels to its end. Taps that change while engines hold windows of
+two gates, or a mode that changes between gates, therefore never mix within
+a window. The quantization, metric widths and tie rules are given in the
+Block Viterbi Detector document.
 With p1 = p2 = 0 the NP mode decides as the ML mode does.
 
 The predictor taps are loaded from NP_TAPS at the first gate of every
