@@ -9,8 +9,11 @@ module wgx_det_engine
     parameter int WARMUP = DET_WARMUP,
     parameter int TAIL   = DET_TAIL,
     parameter int YQ_W   = 7,
-    parameter int LSQ_W  = 12,
-    parameter int PM_W   = 17,
+    parameter int Z_W    = 8,
+    parameter int Q_W    = 7,
+    parameter int SQ_W   = 18,
+    parameter int BM_W   = 19,
+    parameter int PM_W   = 21,
     parameter int ROWS   = (WARMUP + BLOCK + TAIL) / LANES,
     parameter int ROW_W  = $clog2(ROWS)
 ) (
@@ -22,11 +25,14 @@ module wgx_det_engine
     input logic [LANES-1:0][YQ_W-1:0] i_wr_samples,
     input logic [LANES-1:0]           i_wr_mask,
 
-    input logic                  i_start,
-    input logic                  i_start_first,
-    input logic                  i_start_lap,
-    input logic [7:0][ YQ_W-1:0] i_levels,
-    input logic [7:0][LSQ_W-1:0] i_squares,
+    input logic                     i_start,
+    input logic                     i_start_first,
+    input logic                     i_start_lap,
+    input logic    [ 1:0][YQ_W-1:0] i_history,
+    input np_tap_t [ 1:0]           i_taps,
+    input logic    [ 7:0][YQ_W-1:0] i_levels,
+    input logic    [ 4:0][ Q_W-1:0] i_pred,
+    input logic    [31:0][SQ_W-1:0] i_squares,
 
     output logic             o_busy,
     output logic             o_decided,
@@ -38,27 +44,40 @@ module wgx_det_engine
   localparam int STEPS = ROWS * LANES;
   localparam int STEP_IDX_W = $clog2(STEPS);
   localparam int LANE_W = $clog2(LANES);
-  localparam int PROD_W = 2 * YQ_W - 1;
-  localparam int BM_W = PROD_W + 2;
-  localparam int BMD_W = BM_W + 1;
   localparam int ROW_BITS = LANES * (YQ_W + 1);
+  localparam int PRED_W = YQ_W + NP_TAP_W + 1;
+  localparam int WHITE_W = PRED_W + 1;
+  localparam int PROD_W = Z_W + YQ_W - 1;
+  localparam int S_W = PROD_W + 3;
+  localparam int Z_MAX = 2 ** (Z_W - 1) - 1;
+  localparam int LVL_MAX = (2 ** (YQ_W - 1) - 1) + 5 * (2 ** (Q_W - 1) - 1);
+  localparam int BM_LO = -(Z_MAX * Z_MAX);
+  localparam int BM_HI = LVL_MAX * LVL_MAX + 2 * Z_MAX * LVL_MAX;
+
+  localparam logic signed [WHITE_W-1:0] Z_HIGH = WHITE_W'(Z_MAX);
 
   localparam logic [STEP_IDX_W-1:0] HEAD_STEP = STEP_IDX_W'(WARMUP);
   localparam logic [STEP_IDX_W-1:0] LAST_STEP = STEP_IDX_W'(STEPS - 1);
 
   typedef logic signed [PM_W-1:0] pm_t;
   typedef logic signed [BM_W-1:0] bm_t;
-  typedef logic signed [BMD_W-1:0] bmd_t;
+  typedef logic signed [YQ_W-1:0] yq_t;
+  typedef logic signed [Z_W-1:0] z_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [S_W-1:0] s_t;
 
   // -------------------------------------------------------------------------
   // Window control
   // -------------------------------------------------------------------------
-  logic                             run_r;
-  logic [STEP_IDX_W-1:0]            step_r;
-  logic                             init_r;
-  logic                             lap_r;
-  logic [           7:0][ YQ_W-1:0] levels_r;
-  logic [           7:0][LSQ_W-1:0] squares_r;
+  logic                               run_r;
+  logic    [STEP_IDX_W-1:0]           step_r;
+  logic                               init_r;
+  logic                               lap_r;
+  logic    [           1:0][YQ_W-1:0] history_r;
+  np_tap_t [           1:0]           taps_r;
+  logic    [           7:0][YQ_W-1:0] levels_r;
+  logic    [           4:0][ Q_W-1:0] pred_r;
+  logic    [          31:0][SQ_W-1:0] squares_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,10 +99,14 @@ module wgx_det_engine
     end
   end
 
-  // Levels change only once the previous window has left the branch stage.
+  // The table changes only once the previous window's last step has reached
+  // the branch stage, the last stage that reads it.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
+      history_r <= i_history;
+      taps_r    <= i_taps;
       levels_r  <= i_levels;
+      pred_r    <= i_pred;
       squares_r <= i_squares;
     end
   end
@@ -132,8 +155,11 @@ module wgx_det_engine
   assign {row_mask, row_samples} = row_data;
 
   // -------------------------------------------------------------------------
-  // Fetch to multiply
+  // Read and prediction
   // -------------------------------------------------------------------------
+  // The prediction p1 yq(k-1) + p2 yq(k-2) is formed from registers while
+  // the buffer row is read. The first step of a window takes its two earlier
+  // samples from the history latched at window start.
   logic                  rd_valid_r;
   logic [STEP_IDX_W-1:0] rd_step_r;
   logic                  rd_init_r;
@@ -157,165 +183,357 @@ module wgx_det_engine
     end
   end
 
-  // -------------------------------------------------------------------------
-  // Products
-  // -------------------------------------------------------------------------
-  logic signed [      YQ_W-1:0] sample;
-  logic                         sample_live;
-  logic                         mul_valid_r;
-  logic        [STEP_IDX_W-1:0] mul_step_r;
-  logic                         mul_init_r;
-  logic                         mul_lap_r;
-  logic                         mul_live_r;
-  logic signed [    PROD_W-1:0] mul_prod_r  [STATES];
+  yq_t               sample;
+  logic              sample_live;
+  yq_t               prev1;
+  yq_t               prev2;
+  yq_t               last1_r;
+  yq_t               last2_r;
+  logic [PRED_W-1:0] newer_sum;
+  logic [PRED_W-1:0] newer_carry;
+  logic [PRED_W-1:0] older_sum;
+  logic [PRED_W-1:0] older_carry;
+  logic [PRED_W-1:0] pred_tree_sum;
+  logic [PRED_W-1:0] pred_tree_carry;
+  logic [PRED_W-1:0] prediction;
 
   assign sample      = $signed(row_samples[rd_step_r[LANE_W-1:0]]);
   assign sample_live = row_live_r && row_mask[rd_step_r[LANE_W-1:0]];
+  assign prev1       = rd_init_r ? $signed(history_r[1]) : last1_r;
+  assign prev2       = rd_init_r ? $signed(history_r[0]) : last2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rd_valid_r) begin
+      last1_r <= sample;
+      last2_r <= prev1;
+    end
+  end
+
+  wgx_booth_mul #(
+      .A_W(YQ_W),
+      .B_W(NP_TAP_W),
+      .P_W(PRED_W)
+  ) u_newer (
+      .i_a     (prev1),
+      .i_b     (taps_r[0]),
+      .i_addend('0),
+      .o_sum   (newer_sum),
+      .o_carry (newer_carry)
+  );
+
+  wgx_booth_mul #(
+      .A_W(YQ_W),
+      .B_W(NP_TAP_W),
+      .P_W(PRED_W)
+  ) u_older (
+      .i_a     (prev2),
+      .i_b     (taps_r[1]),
+      .i_addend('0),
+      .o_sum   (older_sum),
+      .o_carry (older_carry)
+  );
+
+  wgx_csa_tree #(
+      .ROWS (4),
+      .WIDTH(PRED_W)
+  ) u_pred_tree (
+      .i_rows ({newer_sum, newer_carry, older_sum, older_carry}),
+      .o_sum  (pred_tree_sum),
+      .o_carry(pred_tree_carry)
+  );
+
+  wgx_add_fast #(
+      .WIDTH(PRED_W)
+  ) u_pred_add (
+      .i_a    (pred_tree_sum),
+      .i_b    (pred_tree_carry),
+      .i_carry(1'b0),
+      .o_sum  (prediction)
+  );
+
+  // -------------------------------------------------------------------------
+  // Whitening
+  // -------------------------------------------------------------------------
+  logic                         wh_valid_r;
+  logic        [STEP_IDX_W-1:0] wh_step_r;
+  logic                         wh_init_r;
+  logic                         wh_lap_r;
+  logic                         wh_live_r;
+  yq_t                          wh_sample_r;
+  logic signed [    PRED_W-1:0] wh_pred_r;
+  logic signed [   WHITE_W-1:0] white;
+  logic signed [   WHITE_W-1:0] white_scaled;
+  z_t                           z;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wh_valid_r <= 1'b0;
+    end else begin
+      wh_valid_r <= rd_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wh_step_r   <= rd_step_r;
+    wh_init_r   <= rd_init_r;
+    wh_lap_r    <= rd_lap_r;
+    wh_live_r   <= sample_live;
+    wh_sample_r <= sample;
+    wh_pred_r   <= $signed(prediction);
+  end
+
+  always_comb begin
+    white = (WHITE_W'(wh_sample_r) <<< NP_TAP_FRAC_W) + WHITE_W'(2 ** (NP_TAP_FRAC_W - 1))
+          - WHITE_W'(wh_pred_r);
+    white_scaled = white >>> NP_TAP_FRAC_W;
+    if (white_scaled > Z_HIGH) begin
+      z = z_t'(Z_HIGH);
+    end else if (white_scaled < -Z_HIGH) begin
+      z = z_t'(-Z_HIGH);
+    end else begin
+      z = z_t'(white_scaled);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Products
+  // -------------------------------------------------------------------------
+  // Eight products z Lml(p) and five products z q(j)
+  logic                  mul_valid_r;
+  logic [STEP_IDX_W-1:0] mul_step_r;
+  logic                  mul_init_r;
+  logic                  mul_lap_r;
+  logic                  mul_live_r;
+  z_t                    mul_z_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mul_valid_r <= 1'b0;
     end else begin
-      mul_valid_r <= rd_valid_r;
+      mul_valid_r <= wh_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mul_step_r <= rd_step_r;
-    mul_init_r <= rd_init_r;
-    mul_lap_r  <= rd_lap_r;
-    mul_live_r <= sample_live;
-    for (int p = 0; p < STATES; p++) begin
-      mul_prod_r[p] <= PROD_W'(sample * $signed(levels_r[p]));
+    mul_step_r <= wh_step_r;
+    mul_init_r <= wh_init_r;
+    mul_lap_r  <= wh_lap_r;
+    mul_live_r <= wh_live_r;
+    mul_z_r    <= z;
+  end
+
+  logic  [          12:0][  YQ_W-1:0] factor;
+  logic  [          12:0][PROD_W-1:0] product;
+  logic                               sum_valid_r;
+  logic  [STEP_IDX_W-1:0]             sum_step_r;
+  logic                               sum_init_r;
+  logic                               sum_lap_r;
+  logic                               sum_live_r;
+  prod_t [          12:0]             sum_prod_r;
+
+  for (genvar f = 0; f < 13; f++) begin : g_product
+    logic [PROD_W-1:0] prod_sum;
+    logic [PROD_W-1:0] prod_carry;
+
+    if (f < 8) begin : g_level
+      assign factor[f] = levels_r[f];
+    end else begin : g_pred
+      assign factor[f] = YQ_W'($signed(pred_r[f-8]));
+    end
+
+    wgx_booth_mul #(
+        .A_W(Z_W),
+        .B_W(YQ_W),
+        .P_W(PROD_W)
+    ) u_mul (
+        .i_a     (mul_z_r),
+        .i_b     (factor[f]),
+        .i_addend('0),
+        .o_sum   (prod_sum),
+        .o_carry (prod_carry)
+    );
+
+    wgx_add_fast #(
+        .WIDTH(PROD_W)
+    ) u_add (
+        .i_a    (prod_sum),
+        .i_b    (prod_carry),
+        .i_carry(1'b0),
+        .o_sum  (product[f])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= mul_valid_r;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    sum_step_r <= mul_step_r;
+    sum_init_r <= mul_init_r;
+    sum_lap_r  <= mul_lap_r;
+    sum_live_r <= mul_live_r;
+    sum_prod_r <= product;
+  end
+
   // -------------------------------------------------------------------------
-  // Branch metrics
+  // Level sums
   // -------------------------------------------------------------------------
-  // Branch n = {b(k), p} has level +L(p) when b(k) is 1 and -L(~p) when it
-  // is 0, so one product serves both halves of each pair.
+  // z L(m) = z Lml(m >> 2) - sum over j of a(k-j) z q(j). A negated row adds
+  // its one through the constant row.
   logic                  br_valid_r;
   logic [STEP_IDX_W-1:0] br_step_r;
   logic                  br_init_r;
   logic                  br_lap_r;
-  bm_t                   br_pos_r   [STATES];
-  bm_t                   br_neg_r   [STATES];
+  logic                  br_live_r;
+  s_t   [          31:0] br_s_r;
+  s_t   [          31:0] level_sum;
+
+  for (genvar m = 0; m < 32; m++) begin : g_level_sum
+    localparam logic [4:0] BITS = 5'(m);
+
+    logic [    6:0][S_W-1:0] rows;
+    logic [S_W-1:0]          tree_sum;
+    logic [S_W-1:0]          tree_carry;
+
+    assign rows[0] = S_W'(sum_prod_r[BITS[4:2]]);
+    for (genvar j = 1; j <= 5; j++) begin : g_row
+      if (BITS[5-j]) begin : g_minus
+        assign rows[j] = ~S_W'(sum_prod_r[7+j]);
+      end else begin : g_plus
+        assign rows[j] = S_W'(sum_prod_r[7+j]);
+      end
+    end
+    assign rows[6] = S_W'($countones(BITS));
+
+    wgx_csa_tree #(
+        .ROWS (7),
+        .WIDTH(S_W)
+    ) u_tree (
+        .i_rows (rows),
+        .o_sum  (tree_sum),
+        .o_carry(tree_carry)
+    );
+
+    wgx_add_fast #(
+        .WIDTH(S_W)
+    ) u_add (
+        .i_a    (tree_sum),
+        .i_b    (tree_carry),
+        .i_carry(1'b0),
+        .o_sum  (level_sum[m])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       br_valid_r <= 1'b0;
     end else begin
-      br_valid_r <= mul_valid_r;
+      br_valid_r <= sum_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    br_step_r <= mul_step_r;
-    br_init_r <= mul_init_r;
-    br_lap_r  <= mul_lap_r;
-    for (int p = 0; p < STATES; p++) begin
-      if (mul_live_r) begin
-        br_pos_r[p] <= BM_W'($signed({1'b0, squares_r[p]})) - (BM_W'(mul_prod_r[p]) <<< 1);
-        br_neg_r[p] <= BM_W'($signed({1'b0, squares_r[p]})) + (BM_W'(mul_prod_r[p]) <<< 1);
-      end else begin
-        br_pos_r[p] <= '0;
-        br_neg_r[p] <= '0;
-      end
-    end
+    br_step_r <= sum_step_r;
+    br_init_r <= sum_init_r;
+    br_lap_r  <= sum_lap_r;
+    br_live_r <= sum_live_r;
+    br_s_r    <= level_sum;
   end
 
   // -------------------------------------------------------------------------
-  // Metric pairs per next state
+  // Branch metrics
   // -------------------------------------------------------------------------
-  logic                  df_valid_r;
-  logic [STEP_IDX_W-1:0] df_step_r;
-  logic                  df_init_r;
-  logic                  df_lap_r;
-  bm_t                   df_bm0_r   [STATES];
-  bm_t                   df_bm1_r   [STATES];
-  bmd_t                  df_bmd_r   [STATES];
-  bm_t                   branch0    [STATES];
-  bm_t                   branch1    [STATES];
+  // Branch {1, m} has metric L(m)^2 - 2 z L(m) and branch {0, ~m} has
+  // L(m)^2 + 2 z L(m). An erased step has all metrics zero.
+  logic                            acs_valid_r;
+  logic [STEP_IDX_W-1:0]           acs_step_r;
+  logic                            acs_init_r;
+  logic                            acs_lap_r;
+  logic [          31:0][BM_W-1:0] acs_pos_r;
+  logic [          31:0][BM_W-1:0] acs_neg_r;
+  logic [          31:0][BM_W-1:0] bm_pos;
+  logic [          31:0][BM_W-1:0] bm_neg;
 
-  always_comb begin
-    for (int s = 0; s < STATES; s++) begin
-      logic [2:0] pred0;
-      logic [2:0] pred1;
-      pred0 = {s[1:0], 1'b0};
-      pred1 = {s[1:0], 1'b1};
-      branch0[s] = s[2] ? br_pos_r[pred0] : br_neg_r[~pred0];
-      branch1[s] = s[2] ? br_pos_r[pred1] : br_neg_r[~pred1];
-    end
+  for (genvar m = 0; m < 32; m++) begin : g_branch
+    logic [BM_W-1:0] square;
+    logic [BM_W-1:0] twice;
+
+    assign square = BM_W'(squares_r[m]);
+    assign twice  = BM_W'(br_s_r[m]) << 1;
+
+    wgx_add_fast #(
+        .WIDTH(BM_W)
+    ) u_pos (
+        .i_a    (square),
+        .i_b    (~twice),
+        .i_carry(1'b1),
+        .o_sum  (bm_pos[m])
+    );
+
+    wgx_add_fast #(
+        .WIDTH(BM_W)
+    ) u_neg (
+        .i_a    (square),
+        .i_b    (twice),
+        .i_carry(1'b0),
+        .o_sum  (bm_neg[m])
+    );
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      df_valid_r <= 1'b0;
+      acs_valid_r <= 1'b0;
     end else begin
-      df_valid_r <= br_valid_r;
+      acs_valid_r <= br_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    df_step_r <= br_step_r;
-    df_init_r <= br_init_r;
-    df_lap_r  <= br_lap_r;
-    for (int s = 0; s < STATES; s++) begin
-      df_bm0_r[s] <= branch0[s];
-      df_bm1_r[s] <= branch1[s];
-      df_bmd_r[s] <= BMD_W'(branch1[s]) - BMD_W'(branch0[s]);
-    end
+    acs_step_r <= br_step_r;
+    acs_init_r <= br_init_r;
+    acs_lap_r  <= br_lap_r;
+    acs_pos_r  <= br_live_r ? bm_pos : '0;
+    acs_neg_r  <= br_live_r ? bm_neg : '0;
   end
 
   // -------------------------------------------------------------------------
   // Add, compare, select
   // -------------------------------------------------------------------------
-  // Metrics wrap freely. The spread of two candidates stays below 2^(PM_W-1),
-  // so the sign of their difference orders them. A tie keeps predecessor 0.
-  // The first step of a window starts from equal metrics, so it keeps the
-  // smaller branch of each pair. That result is selected after the loop
-  // adders to keep the heavily loaded init flag off their path.
-  pm_t               pm_r          [STATES];
-  pm_t               pm_nxt        [STATES];
-  pm_t               pm_first      [STATES];
-  pm_t               cand_diff     [STATES];
-  logic [STATES-1:0] pick;
-  logic [STATES-1:0] pick_first;
-  logic              acs_end_r;
-  logic              acs_end_lap_r;
+  logic [STATES-1:0]           pick;
+  logic [STATES-1:0][PM_W-1:0] pm;
+  logic                        acs_end_r;
+  logic                        acs_end_lap_r;
 
-  always_comb begin
-    for (int s = 0; s < STATES; s++) begin
-      logic [2:0] pred0;
-      logic [2:0] pred1;
-      pred0 = {s[1:0], 1'b0};
-      pred1 = {s[1:0], 1'b1};
-      cand_diff[s] = pm_r[pred1] - pm_r[pred0] + PM_W'(df_bmd_r[s]);
-      pick[s] = cand_diff[s][PM_W-1];
-      pm_nxt[s]    = pick[s] ? pm_r[pred1] + PM_W'(df_bm1_r[s])
-                             : pm_r[pred0] + PM_W'(df_bm0_r[s]);
-      pick_first[s] = df_bmd_r[s][BMD_W-1];
-      pm_first[s] = pick_first[s] ? PM_W'(df_bm1_r[s]) : PM_W'(df_bm0_r[s]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (df_valid_r) begin
-      pm_r <= df_init_r ? pm_first : pm_nxt;
-    end
-  end
+  wgx_det_acs #(
+      .BM_W (BM_W),
+      .PM_W (PM_W),
+      .BM_LO(BM_LO),
+      .BM_HI(BM_HI)
+  ) u_acs (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (acs_valid_r),
+      .i_init  (acs_init_r),
+      .i_bm_pos(acs_pos_r),
+      .i_bm_neg(acs_neg_r),
+      .o_pick  (pick),
+      .o_pm    (pm)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acs_end_r <= 1'b0;
     end else begin
-      acs_end_r <= df_valid_r && (df_step_r == LAST_STEP);
+      acs_end_r <= acs_valid_r && (acs_step_r == LAST_STEP);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    acs_end_lap_r <= df_lap_r;
+    acs_end_lap_r <= acs_lap_r;
   end
 
   // -------------------------------------------------------------------------
@@ -337,14 +555,14 @@ module wgx_det_engine
     if (!i_rst_n) begin
       surv_wen_r <= 1'b0;
     end else begin
-      surv_wen_r <= df_valid_r;
+      surv_wen_r <= acs_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    surv_lap_r  <= df_lap_r;
-    surv_step_r <= df_step_r;
-    surv_pick_r <= df_init_r ? pick_first : pick;
+    surv_lap_r  <= acs_lap_r;
+    surv_step_r <= acs_step_r;
+    surv_pick_r <= pick;
   end
 
   wgx_ram_1r1w #(
@@ -380,7 +598,7 @@ module wgx_det_engine
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
-      round1_diff[i] = pm_r[2*i+1] - pm_r[2*i];
+      round1_diff[i] = pm[2*i+1] - pm[2*i];
     end
     for (int i = 0; i < 2; i++) begin
       round2_diff[i] = best1_pm_r[2*i+1] - best1_pm_r[2*i];
@@ -402,7 +620,7 @@ module wgx_det_engine
     best1_lap_r <= acs_end_lap_r;
     best2_lap_r <= best1_lap_r;
     for (int i = 0; i < 4; i++) begin
-      best1_pm_r[i]  <= round1_diff[i][PM_W-1] ? pm_r[2*i+1] : pm_r[2*i];
+      best1_pm_r[i]  <= round1_diff[i][PM_W-1] ? pm[2*i+1] : pm[2*i];
       best1_idx_r[i] <= round1_diff[i][PM_W-1] ? 3'(2 * i + 1) : 3'(2 * i);
     end
     for (int i = 0; i < 2; i++) begin
@@ -468,7 +686,7 @@ module wgx_det_engine
     end
   end
 
-  assign o_busy        = run_r || rd_valid_r;
+  assign o_busy        = run_r || rd_valid_r || wh_valid_r || mul_valid_r || sum_valid_r;
   assign o_decided     = decided_r;
   assign o_decided_lap = decided_lap_r;
   assign o_decisions   = decisions_r;
@@ -484,8 +702,20 @@ module wgx_det_engine
     $error("wgx_det_engine: window of %0d steps is not a power of two", STEPS);
   end
 
-  // A window starts only once the previous one has left the branch stage.
+  // A window starts only once the previous one has reached the branch stage,
+  // and its taps, history and table hold until then.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start || !o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |=> $stable(
+      taps_r
+  ) && $stable(
+      history_r
+  ) && $stable(
+      levels_r
+  ) && $stable(
+      pred_r
+  ) && $stable(
+      squares_r
+  ));
 
   // Every sample reaches the buffer of a running window before its row is fetched.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wr_en || i_start || run_r);

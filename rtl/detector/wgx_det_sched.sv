@@ -26,10 +26,11 @@ module wgx_det_sched
     output logic [  LANES-1:0][ YQ_W-1:0] o_wr_samples,
     output logic [  LANES-1:0]            o_wr_mask,
 
-    output logic [ENGINES-1:0] o_start,
-    output logic               o_start_first,
-    output logic               o_start_lap,
-    output logic               o_start_tag,
+    output logic [ENGINES-1:0]           o_start,
+    output logic                         o_start_first,
+    output logic                         o_start_lap,
+    output logic                         o_start_tag,
+    output logic [        1:0][YQ_W-1:0] o_start_history,
 
     output blk_hdr_t                o_entry_hdr,
     output logic     [WINDOW_W-1:0] o_entry_window,
@@ -40,6 +41,7 @@ module wgx_det_sched
   localparam int WARM_ROWS = WARMUP / LANES;
   localparam int TAIL_ROWS = TAIL / LANES;
   localparam int Y_SHIFT = Y_W - YQ_W;
+  localparam int PORT_DELAY = 2;
 
   localparam logic signed [YQ_W:0] YQ_HIGH = (YQ_W + 1)'(2 ** (YQ_W - 1) - 1);
   localparam logic signed [YQ_W:0] YQ_LOW = -YQ_HIGH;
@@ -178,6 +180,8 @@ module wgx_det_sched
   logic                             cmd_tag_r;
   logic    [   LANES-1:0][YQ_W-1:0] cmd_samples_r;
   logic    [   LANES-1:0]           cmd_mask_r;
+  logic    [         1:0][YQ_W-1:0] cmd_history_r;
+  logic    [         1:0][YQ_W-1:0] tail_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -201,21 +205,32 @@ module wgx_det_sched
     cmd_tag_r          <= in_hdr_r.tag;
     cmd_samples_r      <= in_samples_r;
     cmd_mask_r         <= in_mask_r;
+    cmd_history_r      <= in_hdr_r.first ? '0 : tail_r;
+  end
+
+  // The last two samples of a full block are the history of a window that
+  // starts in the next block of the same gate.
+  always_ff @(posedge i_clk) begin
+    if (accept && has_samples) begin
+      tail_r <= in_samples_r[LANES-1-:2];
+    end
   end
 
   // -------------------------------------------------------------------------
   // Engine ports
   // -------------------------------------------------------------------------
-  // One more register stage gives the level pipeline time to follow a new
-  // gate's target before its first window starts.
-  logic [ENGINES-1:0]            wr_en_r;
-  logic [ENGINES-1:0][ROW_W-1:0] wr_row_r;
-  logic [ENGINES-1:0]            start_r;
-  logic                          start_first_r;
-  logic                          start_lap_r;
-  logic                          start_tag_r;
-  logic [  LANES-1:0][ YQ_W-1:0] samples_r;
-  logic [  LANES-1:0]            mask_r;
+  // The ports trail the commands by three stages, so that the level unit has
+  // built a new gate's table from the taps of the start block's cycle before
+  // its first window starts.
+  logic [PORT_DELAY:0][ENGINES-1:0]            wr_en_r;
+  logic [PORT_DELAY:0][ENGINES-1:0][ROW_W-1:0] wr_row_r;
+  logic [PORT_DELAY:0][ENGINES-1:0]            start_r;
+  logic [PORT_DELAY:0]                         start_first_r;
+  logic [PORT_DELAY:0]                         start_lap_r;
+  logic [PORT_DELAY:0]                         start_tag_r;
+  logic [PORT_DELAY:0][        1:0][ YQ_W-1:0] start_history_r;
+  logic [PORT_DELAY:0][  LANES-1:0][ YQ_W-1:0] samples_r;
+  logic [PORT_DELAY:0][  LANES-1:0]            mask_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -223,32 +238,47 @@ module wgx_det_sched
       start_r <= '0;
     end else begin
       for (int e = 0; e < ENGINES; e++) begin
-        wr_en_r[e] <= (cmd_own_r && (cmd_own_engine_r == ENGINE_W'(e)))
-                   || (cmd_other_r && (cmd_other_engine_r == ENGINE_W'(e)));
-        start_r[e] <= cmd_start_r && (cmd_start_window_r[ENGINE_W-1:0] == ENGINE_W'(e));
+        wr_en_r[0][e] <= (cmd_own_r && (cmd_own_engine_r == ENGINE_W'(e)))
+                      || (cmd_other_r && (cmd_other_engine_r == ENGINE_W'(e)));
+        start_r[0][e] <= cmd_start_r && (cmd_start_window_r[ENGINE_W-1:0] == ENGINE_W'(e));
+      end
+      for (int d = 1; d <= PORT_DELAY; d++) begin
+        wr_en_r[d] <= wr_en_r[d-1];
+        start_r[d] <= start_r[d-1];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ENGINES; e++) begin
-      wr_row_r[e] <= (cmd_own_engine_r == ENGINE_W'(e)) ? cmd_own_row_r : cmd_other_row_r;
+      wr_row_r[0][e] <= (cmd_own_engine_r == ENGINE_W'(e)) ? cmd_own_row_r : cmd_other_row_r;
     end
-    start_first_r <= cmd_first_r;
-    start_lap_r   <= cmd_start_window_r[ENGINE_W];
-    start_tag_r   <= cmd_tag_r;
-    samples_r     <= cmd_samples_r;
-    mask_r        <= cmd_mask_r;
+    start_first_r[0]   <= cmd_first_r;
+    start_lap_r[0]     <= cmd_start_window_r[ENGINE_W];
+    start_tag_r[0]     <= cmd_tag_r;
+    start_history_r[0] <= cmd_history_r;
+    samples_r[0]       <= cmd_samples_r;
+    mask_r[0]          <= cmd_mask_r;
+    for (int d = 1; d <= PORT_DELAY; d++) begin
+      wr_row_r[d]        <= wr_row_r[d-1];
+      start_first_r[d]   <= start_first_r[d-1];
+      start_lap_r[d]     <= start_lap_r[d-1];
+      start_tag_r[d]     <= start_tag_r[d-1];
+      start_history_r[d] <= start_history_r[d-1];
+      samples_r[d]       <= samples_r[d-1];
+      mask_r[d]          <= mask_r[d-1];
+    end
   end
 
-  assign o_wr_en       = wr_en_r;
-  assign o_wr_row      = wr_row_r;
-  assign o_wr_samples  = samples_r;
-  assign o_wr_mask     = mask_r;
-  assign o_start       = start_r;
-  assign o_start_first = start_first_r;
-  assign o_start_lap   = start_lap_r;
-  assign o_start_tag   = start_tag_r;
+  assign o_wr_en         = wr_en_r[PORT_DELAY];
+  assign o_wr_row        = wr_row_r[PORT_DELAY];
+  assign o_wr_samples    = samples_r[PORT_DELAY];
+  assign o_wr_mask       = mask_r[PORT_DELAY];
+  assign o_start         = start_r[PORT_DELAY];
+  assign o_start_first   = start_first_r[PORT_DELAY];
+  assign o_start_lap     = start_lap_r[PORT_DELAY];
+  assign o_start_tag     = start_tag_r[PORT_DELAY];
+  assign o_start_history = start_history_r[PORT_DELAY];
 
   // -------------------------------------------------------------------------
   // Assertions
@@ -268,13 +298,13 @@ module wgx_det_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_y.hdr.valid || !i_y.hdr.last || i_y.hdr.count < COUNT_W'(LANES));
 
   // Windows go to the engines in strict rotation, one at a time.
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(start_r) <= 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(start_r[0]) <= 1);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !start || in_hdr_r.first || (window_nxt + 1'b1 == free_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(accept && has_samples && !in_hdr_r.first)
                                                             || (window_nxt + 1'b1 == free_r) || (window_nxt + WINDOW_W'(2) == free_r));
 
   // A block feeds at most two windows, on different engines.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_prev && write_next));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(wr_en_r) <= 2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(wr_en_r[0]) <= 2);
 
 endmodule

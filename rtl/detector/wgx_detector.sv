@@ -14,8 +14,9 @@ module wgx_detector
     input logic i_clk,
     input logic i_rst_n,
 
-    input yblk_t     i_y,
-    input gate_ctx_t i_ctx,
+    input yblk_t           i_y,
+    input gate_ctx_t       i_ctx,
+    input np_tap_t   [1:0] i_np_taps,
 
     output bblk_t o_bits
 );
@@ -24,8 +25,12 @@ module wgx_detector
   // Geometry and widths
   // -------------------------------------------------------------------------
   localparam int YQ_W = 7;
-  localparam int LSQ_W = 2 * YQ_W - 2;
-  localparam int PM_W = 2 * YQ_W + 3;
+  localparam int Z_W = YQ_W + 1;
+  localparam int Q_W = YQ_W;
+  localparam int LVL_W = 10;
+  localparam int SQ_W = 2 * LVL_W - 2;
+  localparam int BM_W = SQ_W + 1;
+  localparam int PM_W = BM_W + 2;
   localparam int ROWS = (WARMUP + BLOCK + TAIL) / LANES;
   localparam int ROW_W = $clog2(ROWS);
   localparam int ENGINE_W = $clog2(ENGINES);
@@ -50,6 +55,7 @@ module wgx_detector
   logic                               start_first;
   logic                               start_lap;
   logic                               start_tag;
+  logic     [         1:0][ YQ_W-1:0] start_history;
   blk_hdr_t                           entry_hdr;
   logic     [WINDOW_W-1:0]            entry_window;
   logic     [   SUB_W-1:0]            entry_sub;
@@ -61,38 +67,47 @@ module wgx_detector
       .TAIL   (TAIL),
       .YQ_W   (YQ_W)
   ) u_sched (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_y           (i_y),
-      .o_wr_en       (wr_en),
-      .o_wr_row      (wr_row),
-      .o_wr_samples  (wr_samples),
-      .o_wr_mask     (wr_mask),
-      .o_start       (start),
-      .o_start_first (start_first),
-      .o_start_lap   (start_lap),
-      .o_start_tag   (start_tag),
-      .o_entry_hdr   (entry_hdr),
-      .o_entry_window(entry_window),
-      .o_entry_sub   (entry_sub)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_y            (i_y),
+      .o_wr_en        (wr_en),
+      .o_wr_row       (wr_row),
+      .o_wr_samples   (wr_samples),
+      .o_wr_mask      (wr_mask),
+      .o_start        (start),
+      .o_start_first  (start_first),
+      .o_start_lap    (start_lap),
+      .o_start_tag    (start_tag),
+      .o_start_history(start_history),
+      .o_entry_hdr    (entry_hdr),
+      .o_entry_window (entry_window),
+      .o_entry_sub    (entry_sub)
   );
 
   // -------------------------------------------------------------------------
-  // Branch levels
+  // Level unit
   // -------------------------------------------------------------------------
-  logic [1:0][7:0][ YQ_W-1:0] levels;
-  logic [1:0][7:0][LSQ_W-1:0] squares;
+  np_tap_t [1:0][ 1:0]           taps;
+  logic    [1:0][ 7:0][YQ_W-1:0] levels;
+  logic    [1:0][ 4:0][ Q_W-1:0] pred;
+  logic    [1:0][31:0][SQ_W-1:0] squares;
 
   wgx_det_levels #(
       .YQ_W (YQ_W),
-      .LSQ_W(LSQ_W)
+      .Q_W  (Q_W),
+      .LVL_W(LVL_W),
+      .SQ_W (SQ_W)
   ) u_levels (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_load   (i_y.hdr.valid && i_y.hdr.first),
       .i_tag    (i_y.hdr.tag),
       .i_target (i_ctx.target),
+      .i_mode   (i_ctx.det_mode),
+      .i_taps   (i_np_taps),
+      .o_taps   (taps),
       .o_levels (levels),
+      .o_pred   (pred),
       .o_squares(squares)
   );
 
@@ -110,7 +125,10 @@ module wgx_detector
         .WARMUP(WARMUP),
         .TAIL  (TAIL),
         .YQ_W  (YQ_W),
-        .LSQ_W (LSQ_W),
+        .Z_W   (Z_W),
+        .Q_W   (Q_W),
+        .SQ_W  (SQ_W),
+        .BM_W  (BM_W),
         .PM_W  (PM_W)
     ) u_engine (
         .i_clk        (i_clk),
@@ -122,7 +140,10 @@ module wgx_detector
         .i_start      (start[e]),
         .i_start_first(start_first),
         .i_start_lap  (start_lap),
+        .i_history    (start_history),
+        .i_taps       (taps[start_tag]),
         .i_levels     (levels[start_tag]),
+        .i_pred       (pred[start_tag]),
         .i_squares    (squares[start_tag]),
         .o_busy       (busy[e]),
         .o_decided    (decided[e]),

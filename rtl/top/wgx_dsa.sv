@@ -293,11 +293,12 @@ module wgx_dsa
   );
 
   wgx_detector u_detector (
-      .i_clk  (i_clk),
-      .i_rst_n(rst_n),
-      .i_y    (yblk),
-      .i_ctx  (ctx),
-      .o_bits (bblk)
+      .i_clk    (i_clk),
+      .i_rst_n  (rst_n),
+      .i_y      (yblk),
+      .i_ctx    (ctx),
+      .i_np_taps('0),
+      .o_bits   (bblk)
   );
 
   wgx_sync u_sync (

@@ -14,6 +14,11 @@ STATES = 8
 Y_SHIFT = 3
 Y_LIMIT = 63
 
+TAP_SHIFT = 7
+Z_LIMIT = 127
+Q_SHIFT = TAP_SHIFT + Y_SHIFT
+Q_LIMIT = 63
+
 
 # ---------------------------------------------------------------------------
 # Quantization
@@ -112,6 +117,110 @@ def detect_gate(y, target):
         return np.zeros(0, dtype=np.uint8)
     levels = branch_levels(half_levels(target))
     decided = run_windows(frames, live, levels, None)
+    return decided[:, WARMUP:WARMUP + BLOCK].reshape(-1)[:total]
+
+
+# ---------------------------------------------------------------------------
+# Noise-predictive mode
+# ---------------------------------------------------------------------------
+
+def prediction_taps(target, taps):
+    """Quantized prediction parts q(1) to q(5) of the whitened target."""
+    g = [0] + [int(t) for t in target] + [0]
+    p1, p2 = (int(t) for t in taps)
+    q = []
+    for j in range(1, 6):
+        raw = p1 * g[j] + p2 * g[j - 1] + (1 << (Q_SHIFT - 1))
+        q.append(min(max(raw >> Q_SHIFT, -Q_LIMIT), Q_LIMIT))
+    return q
+
+
+def np_levels(target, taps):
+    """Levels L(m) of the 32 branches whose newest bit is 1.
+
+    m holds b(k-1) to b(k-5) in bits 4 to 0.
+    """
+    half = half_levels(target)
+    q = prediction_taps(target, taps)
+    levels = np.zeros(32, dtype=np.int64)
+    for m in range(32):
+        total = int(half[m >> 2])
+        for j in range(1, 6):
+            total -= (2 * ((m >> (5 - j)) & 1) - 1) * q[j - 1]
+        levels[m] = total
+    return levels
+
+
+def whiten(current, prev1, prev2, p1, p2):
+    raw = (current << TAP_SHIFT) - p1 * prev1 - p2 * prev2 + (1 << (TAP_SHIFT - 1))
+    return np.clip(raw >> TAP_SHIFT, -Z_LIMIT, Z_LIMIT)
+
+
+def run_windows_np(z, live, levels):
+    """Per-survivor Viterbi over each row; levels holds one table per row.
+
+    Every row starts from equal metrics with u = 0 in every state, so the
+    dead warm-up steps of window 0 leave it as a start at its first sample.
+    """
+    count, length = z.shape
+    rows = np.arange(count)
+    squares = levels * levels
+    metric = np.zeros((count, STATES), dtype=np.int64)
+    older = np.zeros((count, STATES), dtype=np.int64)
+    survivors = np.zeros((length, count, STATES), dtype=np.int64)
+    for k in range(length):
+        sample = z[:, k]
+        on = live[:, k]
+        cost = np.zeros((2, count, STATES), dtype=np.int64)
+        for nxt in range(STATES):
+            for c in (0, 1):
+                pred = ((nxt & 3) << 1) | c
+                m = ((nxt & 3) << 3) | (c << 2) | older[:, pred]
+                if nxt & 4:
+                    bm = squares[rows, m] - 2 * sample * levels[rows, m]
+                else:
+                    m = 31 - m
+                    bm = squares[rows, m] + 2 * sample * levels[rows, m]
+                cost[c, :, nxt] = metric[:, pred] + np.where(on, bm, 0)
+        choose = cost[1] < cost[0]
+        shifted = np.zeros_like(older)
+        for nxt in range(STATES):
+            pred0 = (nxt & 3) << 1
+            pred1 = pred0 | 1
+            shifted[:, nxt] = np.where(choose[:, nxt], 2 | (older[:, pred1] >> 1), older[:, pred0] >> 1)
+        older = shifted
+        metric = np.where(choose, cost[1], cost[0])
+        survivors[k] = choose
+    state = np.argmin(metric, axis=1)
+    decided = np.zeros((count, length), dtype=np.uint8)
+    for k in range(length - 1, -1, -1):
+        decided[:, k] = state >> 2
+        choice = survivors[k, rows, state]
+        state = ((state & 3) << 1) | choice
+    return decided
+
+
+def detect_gate_np(y, target, window_taps):
+    """Decided bits of one NP gate; window_taps holds (p1, p2) of each window."""
+    y = np.asarray(y, dtype=np.int64)
+    total = len(y)
+    blocks = (total + BLOCK - 1) // BLOCK
+    if blocks == 0:
+        return np.zeros(0, dtype=np.uint8)
+    yq = quantize(y)
+    first = np.arange(blocks) * BLOCK - WARMUP
+    index = first[:, None] + np.arange(WINDOW)[None, :]
+    live = (index >= 0) & (index < total)
+
+    def at(offset):
+        where = index - offset
+        inside = (where >= 0) & (where < total)
+        return np.where(inside, yq[np.clip(where, 0, total - 1)], 0)
+
+    taps = np.asarray([window_taps[k] for k in range(blocks)], dtype=np.int64)
+    z = whiten(at(0), at(1), at(2), taps[:, 0:1], taps[:, 1:2])
+    levels = np.stack([np_levels(target, window_taps[k]) for k in range(blocks)])
+    decided = run_windows_np(z, live, levels)
     return decided[:, WARMUP:WARMUP + BLOCK].reshape(-1)[:total]
 
 

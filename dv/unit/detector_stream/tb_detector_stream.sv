@@ -33,11 +33,12 @@ module tb;
   // Device
   // -------------------------------------------------------------------------
   wgx_detector u_dut (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_y    (y),
-      .i_ctx  (ctx),
-      .o_bits (bits)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_y      (y),
+      .i_ctx    (ctx),
+      .i_np_taps('0),
+      .o_bits   (bits)
   );
 
   initial begin
