@@ -49,6 +49,7 @@ module wgx_det_engine
   localparam int WHITE_W = PRED_W + 1;
   localparam int PROD_W = Z_W + YQ_W - 1;
   localparam int S_W = PROD_W + 3;
+  localparam int PRODUCTS = 18;
   localparam int Z_MAX = 2 ** (Z_W - 1) - 1;
   localparam int LVL_MAX = (2 ** (YQ_W - 1) - 1) + 5 * (2 ** (Q_W - 1) - 1);
   localparam int BM_LO = -(Z_MAX * Z_MAX);
@@ -298,7 +299,9 @@ module wgx_det_engine
   // -------------------------------------------------------------------------
   // Products
   // -------------------------------------------------------------------------
-  // Eight products z Lml(p) and five products z q(j)
+  // Eight products z Lml(p), five products z q(j) and five z (-q(j)). The
+  // negated products keep the negation ones out of the level sums, which
+  // then need one carry-save level less.
   logic                  mul_valid_r;
   logic [STEP_IDX_W-1:0] mul_step_r;
   logic                  mul_init_r;
@@ -322,23 +325,25 @@ module wgx_det_engine
     mul_z_r    <= z;
   end
 
-  logic  [          12:0][  YQ_W-1:0] factor;
-  logic  [          12:0][PROD_W-1:0] product;
+  logic  [  PRODUCTS-1:0][  YQ_W-1:0] factor;
+  logic  [  PRODUCTS-1:0][PROD_W-1:0] product;
   logic                               sum_valid_r;
   logic  [STEP_IDX_W-1:0]             sum_step_r;
   logic                               sum_init_r;
   logic                               sum_lap_r;
   logic                               sum_live_r;
-  prod_t [          12:0]             sum_prod_r;
+  prod_t [  PRODUCTS-1:0]             sum_prod_r;
 
-  for (genvar f = 0; f < 13; f++) begin : g_product
+  for (genvar f = 0; f < PRODUCTS; f++) begin : g_product
     logic [PROD_W-1:0] prod_sum;
     logic [PROD_W-1:0] prod_carry;
 
     if (f < 8) begin : g_level
       assign factor[f] = levels_r[f];
-    end else begin : g_pred
+    end else if (f < 13) begin : g_pred
       assign factor[f] = YQ_W'($signed(pred_r[f-8]));
+    end else begin : g_pred_negated
+      assign factor[f] = -YQ_W'($signed(pred_r[f-13]));
     end
 
     wgx_booth_mul #(
@@ -382,8 +387,7 @@ module wgx_det_engine
   // -------------------------------------------------------------------------
   // Level sums
   // -------------------------------------------------------------------------
-  // z L(m) = z Lml(m >> 2) - sum over j of a(k-j) z q(j). A negated row adds
-  // its one through the constant row.
+  // z L(m) = z Lml(m >> 2) - sum over j of a(k-j) z q(j)
   logic                  br_valid_r;
   logic [STEP_IDX_W-1:0] br_step_r;
   logic                  br_init_r;
@@ -395,22 +399,21 @@ module wgx_det_engine
   for (genvar m = 0; m < 32; m++) begin : g_level_sum
     localparam logic [4:0] BITS = 5'(m);
 
-    logic [    6:0][S_W-1:0] rows;
+    logic [    5:0][S_W-1:0] rows;
     logic [S_W-1:0]          tree_sum;
     logic [S_W-1:0]          tree_carry;
 
     assign rows[0] = S_W'(sum_prod_r[BITS[4:2]]);
     for (genvar j = 1; j <= 5; j++) begin : g_row
       if (BITS[5-j]) begin : g_minus
-        assign rows[j] = ~S_W'(sum_prod_r[7+j]);
+        assign rows[j] = S_W'(sum_prod_r[12+j]);
       end else begin : g_plus
         assign rows[j] = S_W'(sum_prod_r[7+j]);
       end
     end
-    assign rows[6] = S_W'($countones(BITS));
 
     wgx_csa_tree #(
-        .ROWS (7),
+        .ROWS (6),
         .WIDTH(S_W)
     ) u_tree (
         .i_rows (rows),

@@ -6,14 +6,18 @@ depth 120
 abc bmc3
 
 [script]
-read_slang wgx_pkg.sv wgx_ram_1r1w_model.sv wgx_det_levels.sv wgx_det_engine.sv wgx_det_sched.sv wgx_detector.sv wgx_det_formal.sv --top wgx_det_formal
+read_slang wgx_pkg.sv wgx_ram_1r1w_model.sv wgx_csa_tree.sv wgx_add_fast.sv wgx_booth_mul.sv wgx_det_levels.sv wgx_det_acs.sv wgx_det_engine.sv wgx_det_sched.sv wgx_detector.sv wgx_det_formal.sv --top wgx_det_formal
 prep -flatten -top wgx_det_formal
 opt_clean
 
 [files]
 rtl/common/wgx_pkg.sv
 dv/formal/detector/wgx_ram_1r1w_model.sv
+rtl/common/wgx_csa_tree.sv
+rtl/common/wgx_add_fast.sv
+rtl/common/wgx_booth_mul.sv
 rtl/detector/wgx_det_levels.sv
+rtl/detector/wgx_det_acs.sv
 rtl/detector/wgx_det_engine.sv
 rtl/detector/wgx_det_sched.sv
 rtl/detector/wgx_detector.sv

@@ -5,14 +5,16 @@
 module wgx_det_formal
   import wgx_pkg::*;
 (
-    input logic                i_clk,
-    input logic                i_valid,
-    input logic                i_first,
-    input logic                i_last,
-    input logic                i_tag,
-    input logic [ COUNT_W-1:0] i_count,
-    input y_t   [   LANES-1:0] i_lane,
-    input tgt_t [TGT_TAPS-1:0] i_target
+    input logic                   i_clk,
+    input logic                   i_valid,
+    input logic                   i_first,
+    input logic                   i_last,
+    input logic                   i_tag,
+    input logic    [ COUNT_W-1:0] i_count,
+    input y_t      [   LANES-1:0] i_lane,
+    input tgt_t    [TGT_TAPS-1:0] i_target,
+    input logic                   i_mode,
+    input np_tap_t [         1:0] i_np_taps
 );
 
   localparam int ENGINES = 4;
@@ -45,11 +47,12 @@ module wgx_det_formal
   end
 
   always_comb begin
-    y          = '0;
-    y.hdr      = '{valid: i_valid, first: i_first, last: i_last, tag: i_tag, count: i_count};
-    y.lane     = i_lane;
-    ctx        = '0;
-    ctx.target = i_target;
+    y            = '0;
+    y.hdr        = '{valid: i_valid, first: i_first, last: i_last, tag: i_tag, count: i_count};
+    y.lane       = i_lane;
+    ctx          = '0;
+    ctx.target   = i_target;
+    ctx.det_mode = det_mode_e'(i_mode);
   end
 
   always_ff @(posedge i_clk) begin
@@ -81,11 +84,12 @@ module wgx_det_formal
       .TAIL   (TAIL),
       .LATENCY(LATENCY)
   ) u_dut (
-      .i_clk  (i_clk),
-      .i_rst_n(rst_n),
-      .i_y    (y),
-      .i_ctx  (ctx),
-      .o_bits (bits)
+      .i_clk    (i_clk),
+      .i_rst_n  (rst_n),
+      .i_y      (y),
+      .i_ctx    (ctx),
+      .i_np_taps(i_np_taps),
+      .o_bits   (bits)
   );
 
   // -------------------------------------------------------------------------
