@@ -707,18 +707,29 @@ module wgx_det_engine
 
   // A window starts only once the previous one has reached the branch stage,
   // and its taps, history and table hold until then.
+  localparam int TABLE_W = 2 * NP_TAP_W + 10 * YQ_W + 5 * Q_W + 32 * SQ_W;
+
+  logic [TABLE_W-1:0] window_table;
+  logic [TABLE_W-1:0] window_table_r;
+  logic               busy_r;
+
+  assign window_table = {taps_r, history_r, levels_r, pred_r, squares_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+    end else begin
+      busy_r <= o_busy;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    window_table_r <= window_table;
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start || !o_busy);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |=> $stable(
-      taps_r
-  ) && $stable(
-      history_r
-  ) && $stable(
-      levels_r
-  ) && $stable(
-      pred_r
-  ) && $stable(
-      squares_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !busy_r || (window_table == window_table_r));
 
   // Every sample reaches the buffer of a running window before its row is fetched.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wr_en || i_start || run_r);
