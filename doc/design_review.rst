@@ -274,6 +274,47 @@ engines themselves.
        quarter changing mid-gate); averager_banks; timing_loop (pass tag of
        every offset sample)
 
+Review of the Noise-Predictive Detector
+=======================================
+
+The plan for the noise-predictive mode of the detector was reviewed in the
+same way before it was built. The table lists its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R21
+     - An NP measure with adaptation on: the taps move once per block, while
+       a window's 128 samples arrive over 16 blocks. Whitening ahead of the
+       engine buffers formed up to 127 of a window's samples with newer taps
+       than the level table the engine took at window start.
+     - Medium
+     - Each engine whitens its own window from its buffer with the taps it
+       takes at window start together with the table, and holds the two
+       samples before the window in history registers.
+     - detector_np (taps drawn anew in every cycle and in every block, each
+       window checked bit for bit against the model with the taps of its
+       start block); wgx_det_engine: taps, history and table stable while the
+       engine is busy
+   * - R22
+     - With taps up to 2 in magnitude the branch metrics grow about fivefold
+       and the path metrics need about 19 bits. An add and a compare of that
+       width left about 0.21 ns for the select of metrics by survivor bits,
+       the 2:1 select and the flops.
+     - Medium
+     - The specification derives 19-bit branch metrics and 21-bit modulo
+       path metrics. The ACS selects the metrics by survivor bits first and
+       decides the compare in carry-save form beside the two candidate sums.
+     - wgx_detector synthesis (ACS loop 313 ps inside the period);
+       detector_np at taps at both ends of the range with full-scale samples;
+       wgx_det_acs: metric spread, candidate gap and branch metric range
+
 State of the Covering Tests
 ===========================
 
@@ -495,6 +536,10 @@ known issues.
      - unit bench
      - passes in both simulators
      - ``make test-unit T=detector_stream``
+   * - detector_np
+     - unit bench
+     - passes in both simulators
+     - ``make test-unit T=detector_np``
    * - equalizer_ctx
      - unit bench
      - passes in both simulators

@@ -402,13 +402,14 @@ zero whose bits must equal those of ML mode.
 
 The formal run dv/formal/detector/detector.sby checks a detector of four
 engines with 16-sample blocks and 8-sample warm-up and tail, at a latency of
-72, with bounded model checking to a depth of 120 cycles, a few minutes
-with the ABC bmc3 engine. Blocks of a gate arrive 5 to 8 cycles apart and
-gates at least 40 cycles apart, the small-size image of the channel's rate
-and gap limits. The run reads a flop model of wgx_ram_1r1w, because Yosys
-with read_slang cannot elaborate the implication properties of the RAM
-wrapper. It proves that
-every window starts on exactly one engine, the next in the rotation, that
-blocks leave in order after the fixed latency with their headers unchanged,
-and that lanes past the count are zero, together with every assertion of the
-RTL, including the readiness of each output block.
+72, with bounded model checking to a depth of 120 cycles with the ABC bmc3
+engine. Blocks of a gate arrive 5 to 8 cycles apart and gates at least 40
+cycles apart, the small-size image of the channel's rate and gap limits. The
+mode, the taps and the samples are free inputs, so the engines run the NP
+datapath with any taps. The run reads a flop model of wgx_ram_1r1w, because
+Yosys with read_slang cannot elaborate the implication properties of the RAM
+wrapper. It proves that every window starts on exactly one engine, the next
+in the rotation, that blocks leave in order after the fixed latency with
+their headers unchanged, and that lanes past the count are zero, together
+with every assertion of the RTL, including the readiness of each output
+block, the stable table of every window and the metric bounds of the ACS.
