@@ -163,10 +163,19 @@ module wgx_det_acs #(
       !(primed_r && i_valid) || (spread <= pm_t'(3 * SPREAD) && spread >= -pm_t'(3 * SPREAD)));
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(primed_r && i_valid && !i_init) || (gap <= pm_t'(4 * SPREAD) && gap >= -pm_t'(4 * SPREAD)));
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_valid || (branch[s][0] >= bm_t'(BM_LO) && branch[s][0] <= bm_t'(BM_HI)));
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_valid || (branch[s][1] >= bm_t'(BM_LO) && branch[s][1] <= bm_t'(BM_HI)));
+  end
+
+  for (genvar m = 0; m < 32; m++) begin : g_check_metric
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid || ($signed(
+        i_bm_pos[m]
+    ) >= bm_t'(BM_LO) && $signed(
+        i_bm_pos[m]
+    ) <= bm_t'(BM_HI)));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid || ($signed(
+        i_bm_neg[m]
+    ) >= bm_t'(BM_LO) && $signed(
+        i_bm_neg[m]
+    ) <= bm_t'(BM_HI)));
   end
 
 endmodule
