@@ -347,8 +347,9 @@ Latency
 Block k leaves the detector D cycles after its input block 8k entered, and
 its decisions must be ready one cycle before. Input block 8k enters at least
 four cycles after input block 8k - 4, which started the window, so D must be
-at least 240 - 4 + 1 = 237 cycles in both modes. DET_LATENCY = 256 keeps 19
-cycles of margin and is the same in both modes.
+at least 240 - 4 + 1 = 237 cycles in both modes. The unit test detector_np
+fails its readiness assertion at 236 and passes at 237. DET_LATENCY = 256
+keeps 19 cycles of margin and is the same in both modes.
 
 The output takes the 64 decisions of a block from its engine when the first
 input block of that block leaves, and the other seven input blocks use this
@@ -405,11 +406,15 @@ engines with 16-sample blocks and 8-sample warm-up and tail, at a latency of
 72, with bounded model checking to a depth of 120 cycles with the ABC bmc3
 engine. Blocks of a gate arrive 5 to 8 cycles apart and gates at least 40
 cycles apart, the small-size image of the channel's rate and gap limits. The
-mode, the taps and the samples are free inputs, so the engines run the NP
-datapath with any taps. The run reads a flop model of wgx_ram_1r1w, because
-Yosys with read_slang cannot elaborate the implication properties of the RAM
-wrapper. It proves that every window starts on exactly one engine, the next
-in the rotation, that blocks leave in order after the fixed latency with
-their headers unchanged, and that lanes past the count are zero, together
-with every assertion of the RTL, including the readiness of each output
-block, the stable table of every window and the metric bounds of the ACS.
+mode, the taps and the samples are free inputs, so the engines run the
+pipeline and the window spacing of the NP mode. The run reads a flop model
+of wgx_ram_1r1w, because Yosys with read_slang cannot elaborate the
+implication properties of the RAM wrapper. It proves that every window
+starts on exactly one engine, the next in the rotation, that blocks leave in
+order after the fixed latency with their headers unchanged, and that lanes
+past the count are zero, together with the assertions of the RTL, including
+the readiness of each output block and that no window starts on a busy
+engine. The operator checks of the arithmetic library, which has its own
+proof, the metric bounds of the ACS and the value check of each window's
+table are dropped from the run, because they hold the whole metric datapath
+in the model, and the two detector benches run them instead.

@@ -728,6 +728,7 @@ module wgx_det_engine
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start || !o_busy);
+  table_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !busy_r || (window_table == window_table_r));
 
