@@ -411,8 +411,8 @@ pipeline and the window spacing of the NP mode. The run reads a flop model
 of wgx_ram_1r1w, because Yosys with read_slang cannot elaborate the
 implication properties of the RAM wrapper. It proves that every window
 starts on exactly one engine, the next in the rotation, that blocks leave in
-order after the fixed latency with their headers unchanged, and that lanes
-past the count are zero, together with the assertions of the RTL, including
+order after the fixed latency with their headers unchanged, together with
+the assertions of the RTL, including
 the readiness of each output block and that no window starts on a busy
 engine. The operator checks of the arithmetic library, which has its own
 proof, the metric bounds of the ACS and the value check of each window's
