@@ -153,26 +153,28 @@ class Bench:
         return counts
 
     def push_measure(self, pattern, target, bits, cookie, adapt=True, commit=None,
-                     wait_index=False, resp=scr.OKAY):
+                     wait_index=False, resp=scr.OKAY, mode="ml"):
         if commit is None:
             commit = self.pending_commit
         if resp == scr.OKAY:
             self.pending_commit = False
-        words = scr.descriptor("measure", scr.measure_words(pattern, target, bits, adapt),
+        words = scr.descriptor("measure", scr.measure_words(pattern, target, bits, adapt, mode),
                                commit=commit, wait_index=wait_index, cookie=cookie)
         self.script.push(words, resp)
 
     def push_abort(self, cookie):
         self.script.push(scr.descriptor("abort", cookie=cookie))
 
-    def expect_measure(self, model, cookie, status=None, ranges=None, number=None):
+    def expect_measure(self, model, cookie, status=None, ranges=None, number=None, mode="ml",
+                       taps_word=0, taps_mask=scr.WORD_MASK):
         number = self.script.next_record() if number is None else number
         status = status or model.status or "ABORTED"
         flags = 1 if any(model.saturated) else 0
         if any(s is None for g in model.gates for s in g.slips):
             flags |= 4
         self.script.expect_head(number, "measure", status, cookie, flags)
-        self.script.expect_counters(number, model, ranges=ranges)
+        self.script.expect_counters(number, model, ranges=ranges, mode=mode, taps_word=taps_word,
+                                    taps_mask=taps_mask)
         for name in ("BITS", "CHECKED", "ERRORS", "SLIPS", "SLIP_NET", "LOCK_LOSS", "GATES"):
             self.script.show(number, checker.COUNTER[name], model.counter(name))
         return number

@@ -25,7 +25,7 @@ FIELD_MASK = {
     "SYNC_MARK": 0xFFFFFFFF, "SYNC_CTRL": 0x0000001F, "SYNC_WINDOW": 0xFFFFFFFF,
     "CHK_VERIFY": 0x0000FFFF, "CHK_SLIP": 0xFFFFFFFF, "CHK_LIMITS": 0x00FFFFFF,
     "CHK_LOCK_BITS": 0xFFFFFFFF, "EVENT_GAP": 0x0000001F, "USER_LEN": 0x00001FFF,
-    "DEFAULTS": 0x00000137,
+    "DEFAULTS": 0x00000337, "NP_TAPS": 0x01FF01FF, "NP_CTRL": 0x00001F03,
 }
 for _i in range(10):
     FIELD_MASK[f"EQ_TAP{_i}"] = 0x3FF
@@ -37,8 +37,8 @@ RESET_VALUES = {name: value for name, value in scr.SETUP_RESET.items() if name i
 RESET_VALUES["DEFAULTS"] = 0x00000013
 
 READ_ONLY = ("ID", "VERSION", "STATUS", "DET_LATENCY", "QUEUE_STATUS", "RING_WR")
-UNMAPPED = (0x044, 0x0FC, 0x12C, 0x19C, 0x1A0, 0x1A4, 0x1A8, 0x1AC, 0x1B0, 0x20C,
-            0x24C, 0x258, 0x3D0, 0x7FC)
+UNMAPPED = (0x044, 0x0FC, 0x12C, 0x1A4, 0x1A8, 0x1AC, 0x1B0, 0x20C,
+            0x24C, 0x258, 0x3D8, 0x3DC, 0x7FC)
 STATUS_MASK = 0xDF
 
 
@@ -86,6 +86,7 @@ def expect_reset_registers(s, windows=True):
     s.rd("RING_RD", 0)
     for i in range(checker.COUNTERS):
         s.rdcnt(i, 0)
+    s.rdcnt(scr.PRED_ERR, 0)
 
 @test
 def regs_reset(build_dir):

@@ -21,8 +21,8 @@ REG = {
     "TARGET_GAIN": 0x15C, "TARGET_TAP0": 0x160, "SYNC_MARK": 0x170,
     "SYNC_CTRL": 0x174, "SYNC_WINDOW": 0x178, "CHK_VERIFY": 0x180,
     "CHK_SLIP": 0x184, "CHK_LIMITS": 0x188, "CHK_LOCK_BITS": 0x18C,
-    "EVENT_GAP": 0x190, "USER_LEN": 0x194, "DEFAULTS": 0x198, "HIST_MAP": 0x1A0,
-    "CAP_LEVEL": 0x1A8, "CAP_POSITION": 0x1AC, "DMA_WINDOW0": 0x200,
+    "EVENT_GAP": 0x190, "USER_LEN": 0x194, "DEFAULTS": 0x198, "NP_TAPS": 0x19C,
+    "NP_CTRL": 0x1A0, "DMA_WINDOW0": 0x200,
     "RING_WR": 0x250, "RING_RD": 0x254, "COUNTER0": 0x300,
     "USER_PATTERN": 0x800,
 }
@@ -37,7 +37,7 @@ SETUP_RESET = {
     "SYNC_MARK": 0x1ACFFC1D, "SYNC_CTRL": 3, "SYNC_WINDOW": 0x08000000,
     "CHK_VERIFY": 64, "CHK_SLIP": 0x00400400, "CHK_LIMITS": 0x00040404,
     "CHK_LOCK_BITS": 100000, "EVENT_GAP": 4, "USER_LEN": 4096,
-    "HIST_MAP": 0x00000002, "CAP_LEVEL": 0, "CAP_POSITION": 0,
+    "NP_TAPS": 0, "NP_CTRL": 0x00000800,
 }
 for _i in range(10):
     SETUP_RESET[f"EQ_TAP{_i}"] = 256 if _i == 4 else 0
@@ -46,6 +46,12 @@ for _i, _v in enumerate((64, 64, -64, -64)):
 
 OKAY = 0
 SLVERR = 2
+
+DET_MODE = {"ml": 0, "np": 1}
+PRED_ERR = 26
+RESULT_DET_MODE = 59
+RESULT_TAPS = 60
+RESULT_PRED_ERR = 61
 
 OPCODE = {"measure": 1, "average": 2, "scope": 3, "stream": 4, "histo": 5, "abort": 6}
 RECORD_BYTES = 256
@@ -75,8 +81,27 @@ def descriptor(opcode, words=(), channel_number=0, wait_index=False, commit=Fals
     return out[:8]
 
 
-def measure_words(pattern, target, bits, adapt=True):
-    word1 = checker.PATTERN_CODE[pattern] | (checker.TARGET_CODE[target] << 4) | (int(adapt) << 8)
+def mode_code(mode):
+    return DET_MODE[mode] if isinstance(mode, str) else int(mode)
+
+
+def np_taps_word(p1, p2):
+    """NP_TAPS for taps in units of 1/128."""
+    return (int(p1) & 0x1FF) | ((int(p2) & 0x1FF) << 16)
+
+
+def np_ctrl_word(adapt=False, freeze=False, mu_shift=8):
+    return int(adapt) | (int(freeze) << 1) | ((mu_shift & 0x1F) << 8)
+
+
+def defaults_word(pattern="prbs7", target="epr4", adapt=True, mode="ml"):
+    return (checker.PATTERN_CODE[pattern] | (checker.TARGET_CODE[target] << 4)
+            | (int(adapt) << 8) | (mode_code(mode) << 9))
+
+
+def measure_words(pattern, target, bits, adapt=True, mode="ml"):
+    word1 = (checker.PATTERN_CODE[pattern] | (checker.TARGET_CODE[target] << 4)
+             | (int(adapt) << 8) | (mode_code(mode) << 9))
     return [word1, bits & WORD_MASK, (bits >> 32) & 0xFFFF]
 
 
@@ -240,8 +265,14 @@ class Script:
         for i in range(checker.COUNTERS):
             self.cnt(number, i, 0)
 
-    def expect_counters(self, number, measure, mse_bounds=None, ranges=None):
-        """Counters of a record from the model; MSE is checked for sign only."""
+    def expect_counters(self, number, measure, mse_bounds=None, ranges=None, mode="ml",
+                        taps_word=0, taps_mask=WORD_MASK):
+        """Counters and result words of a measure record from the model.
+
+        MSE is checked for range only. In ML mode PRED_ERR adds what MSE adds,
+        so its high word is held to the same range and a measure without
+        checked bits has none.
+        """
         ranges = ranges or {}
         for i, name in enumerate(checker.COUNTER_NAMES):
             if name in ranges:
@@ -258,9 +289,29 @@ class Script:
             else:
                 self.cnt(number, i, measure.counters[i] & ((1 << 48) - 1))
         saturated = sum(1 << i for i, s in enumerate(measure.saturated) if s)
+        if mode_code(mode) == 0 and measure.saturated[checker.COUNTER["MSE"]]:
+            saturated |= 1 << PRED_ERR
         self.rec(number, 3, saturated)
-        for word in range(59, 64):
-            self.rec(number, word, 0)
+        self.rec(number, RESULT_DET_MODE, mode_code(mode))
+        self.rec(number, RESULT_TAPS, taps_word, taps_mask)
+        checked = measure.counter("CHECKED")
+        if checked == 0:
+            self.rec(number, RESULT_PRED_ERR, 0)
+            self.rec(number, RESULT_PRED_ERR + 1, 0)
+        elif mode_code(mode) == 0 and mse_bounds is None and "MSE" not in ranges:
+            self.recrange(number, RESULT_PRED_ERR + 1, 0, (checked * 4096) >> 32)
+        self.rec(number, 63, 0)
+
+    def expect_results(self, number, mode="ml", taps_word=None):
+        """Result words 59 and 60 of a measure record."""
+        self.rec(number, RESULT_DET_MODE, mode_code(mode))
+        if taps_word is not None:
+            self.rec(number, RESULT_TAPS, taps_word)
+
+    def dump_record(self, number, name):
+        """Record number into file name of the run folder."""
+        slot = number % self.ring_slots if self.ring_slots else number
+        self.dump_memory(RING_BASE + slot * RECORD_BYTES, RECORD_BYTES // 4, name)
 
     def write(self, path):
         with open(path, "w") as handle:
