@@ -15,6 +15,7 @@ import averager  # noqa: E402
 import calibrate  # noqa: E402
 import channel  # noqa: E402
 import checker  # noqa: E402
+import npml  # noqa: E402
 import prbs  # noqa: E402
 import reference  # noqa: E402
 
@@ -398,6 +399,131 @@ def averager_edges_and_layout():
     response = averager.transition_response(exact, averager.pattern_signs("prbs7", 127))
     signs = averager.pattern_signs("prbs7", 127)
     assert response[0] == 3 * signs[(5 + 32) % 127]
+
+
+# ---------------------------------------------------------------------------
+# Noise-predictive detector
+# ---------------------------------------------------------------------------
+def ar2_noise(rng, count, a1, a2, sigma=1.0):
+    white = rng.normal(0.0, sigma, count)
+    out = np.zeros(count)
+    for k in range(count):
+        out[k] = white[k] + (a1 * out[k - 1] if k >= 1 else 0.0) + (a2 * out[k - 2] if k >= 2 else 0.0)
+    return out
+
+
+@check
+def npml_without_taps_is_ml():
+    rng = np.random.default_rng(31)
+    bits = rng.integers(0, 2, 6000).astype(np.uint8)
+    g = (64, 64, -64, -64)
+    clean = reference.ideal_output(bits, g)
+    for sigma in (0.0, 25.0, 45.0):
+        y = clean + rng.normal(0.0, sigma, len(bits))
+        ml = reference.viterbi(y, g)
+        assert np.array_equal(npml.npml_detect(y, g, 0.0, 0.0, windowed=False), ml), sigma
+        windowed = npml.npml_detect(y, g, 0.0, 0.0)
+        assert np.sum(windowed != ml) <= max(2, np.sum(ml != bits) // 10), sigma
+    unit = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "unit",
+                        "detector_stream")
+    sys.path.insert(0, unit)
+    import det_model
+    for target in ((64, 64, -64, -64), (64, 0, -64, 0), (96, 32, -96, -32)):
+        y = np.clip(np.rint(reference.ideal_output(bits, target)
+                            + rng.normal(0.0, 40.0, len(bits))), -512, 511).astype(np.int64)
+        assert np.array_equal(npml.npml_detect(y, target, 0.0, 0.0, exact=True),
+                              det_model.detect_gate(y, target)), target
+        assert np.array_equal(npml.npml_detect(y, target, 0.0, 0.0),
+                              det_model.detect_gate_float(y, target)), target
+
+
+@check
+def npml_noiseless_with_taps():
+    rng = np.random.default_rng(32)
+    bits = rng.integers(0, 2, 3000).astype(np.uint8)
+    g = (64, 64, -64, -64)
+    y = reference.ideal_output(bits, g)
+    for p1, p2 in ((0.5, -0.25), (-1.0, 0.5), (1.9921875, -2.0), (-2.0, 1.9921875)):
+        assert np.array_equal(npml.npml_detect(y, g, p1, p2)[8:], bits[8:]), (p1, p2)
+        exact = npml.npml_detect(np.rint(y).astype(np.int64), g, p1, p2, exact=True)
+        assert np.array_equal(exact[8:], bits[8:]), (p1, p2)
+
+
+@check
+def npml_white_noise_gains_nothing():
+    rng = np.random.default_rng(33)
+    bits = rng.integers(0, 2, 60000).astype(np.uint8)
+    g = (1.0, 1.0, -1.0, -1.0)
+    noise = rng.normal(0.0, 0.62, len(bits))
+    y = reference.ideal_output(bits, g) + noise
+    p1, p2 = npml.least_squares_predictor(noise)
+    assert abs(p1) < 0.02 and abs(p2) < 0.02, (p1, p2)
+    assert abs(npml.prediction_gain_db(noise, p1, p2)) < 0.01
+    ml = int(np.sum(npml.npml_detect(y, g, 0.0, 0.0) != bits))
+    predicted = int(np.sum(npml.npml_detect(y, g, p1, p2) != bits))
+    assert ml > 100, ml
+    assert 0.85 * ml <= predicted <= 1.15 * ml, (ml, predicted)
+
+
+@check
+def npml_coloured_noise_beats_ml():
+    rng = np.random.default_rng(34)
+    bits = rng.integers(0, 2, 60000).astype(np.uint8)
+    g = (1.0, 1.0, -1.0, -1.0)
+    noise = ar2_noise(rng, len(bits), 0.6, -0.3, 0.47)
+    y = reference.ideal_output(bits, g) + noise
+    p1, p2 = npml.least_squares_predictor(noise)
+    assert npml.prediction_gain_db(noise, p1, p2) > 1.0
+    ml = int(np.sum(npml.npml_detect(y, g, 0.0, 0.0) != bits))
+    predicted = int(np.sum(npml.npml_detect(y, g, p1, p2) != bits))
+    assert ml > 200 and predicted < 0.5 * ml, (ml, predicted)
+
+
+@check
+def predictor_of_ar2():
+    rng = np.random.default_rng(35)
+    for a1, a2 in ((0.6, -0.3), (-0.2, -0.5), (1.2, -0.6)):
+        e = ar2_noise(rng, 100000, a1, a2)
+        p1, p2 = npml.least_squares_predictor(e)
+        assert abs(p1 - a1) < 0.02 and abs(p2 - a2) < 0.02, (a1, a2, p1, p2)
+        gain = npml.prediction_gain_db(e, p1, p2)
+        assert abs(gain - 10.0 * np.log10(np.var(e))) < 0.1, (gain, np.var(e))
+
+
+@check
+def predictor_adapt_rule():
+    rng = np.random.default_rng(36)
+    e = np.rint(ar2_noise(rng, 80000, 0.6, -0.3, 12.0)).astype(np.int64)
+    taps, eps, _ = npml.predictor_adapt(npml.blocks_of(e), (0, 0), 10)
+    assert taps.shape == (len(e) // 8 + 1, 2)
+    assert abs(taps[-1][0] / 128 - 0.6) < 0.05 and abs(taps[-1][1] / 128 + 0.3) < 0.05, taps[-1]
+    assert len(eps[0]) == 8 and eps[0][0] == e[0]
+    p = taps[5]
+    k = 5 * 8 + 3
+    assert eps[5][3] == e[k] - ((p[0] * e[k - 1] + p[1] * e[k - 2]) >> 7)
+
+    # Two blocks by hand: sgn(0) = 0, the floor of a negative step, a partial block
+    taps, eps, acc = npml.predictor_adapt([np.array([4, 2, 1]), np.array([-3])], (64, -32), 19)
+    assert [list(block) for block in eps] == [[4, 0, 1], [-3]]
+    first = (64 << 16) + ((2 << 16) >> 19), (-32 << 16) + ((4 << 16) >> 19)
+    assert first == ((64 << 16) + 0, (-32 << 16) + 0)
+    assert acc == (first[0] + ((-1 << 16) >> 19), first[1] + ((-2 << 16) >> 19))
+    assert acc == ((64 << 16) - 1, (-32 << 16) - 1)
+    assert [tuple(row) for row in taps] == [(64, -32), (64, -32), (63, -33)]
+
+    # Saturation at both ends
+    taps, _, acc = npml.predictor_adapt([np.full(8, 100)], (0, 0), 0)
+    assert tuple(taps[-1]) == (255, 255) and acc == (npml.ACC_MAX, npml.ACC_MAX)
+    taps, _, acc = npml.predictor_adapt([np.array([100, -100] * 4)], (0, 0), 0)
+    assert tuple(taps[-1]) == (-256, 255) and acc == (npml.ACC_MIN, npml.ACC_MAX)
+
+
+@check
+def np_tap_words():
+    for p1, p2 in ((0, 0), (-256, 255), (255, -256), (-6, -63)):
+        assert npml.taps_from_word(npml.taps_word(p1, p2)) == (p1, p2)
+    assert npml.taps_word(-1, 1) == 0x000101FF
+    assert npml.quantize_taps(3.0, -3.0) == (255, -256)
 
 
 def main():
