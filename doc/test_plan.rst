@@ -238,6 +238,21 @@ abort_measure_end            Aborts swept across the cycle in which a measure re
                              ABORTED with CHECKED between the value read and the bits
 gear_end                     TR_GEAR reset value and mask, measures with gear_end 64, 4,000
                              and 0 exact against the model
+np_ber_short, np_ber_long    NP measure on EPR4 at 2.7 Gb/s and PW50/T 2.5, where the
+                             equalizer colours the noise, at the noise for which the model's
+                             floating-point NPML detector gives 1e-3, with NP_TAPS at the
+                             least-squares predictor. ERRORS at most 1.3 times the model's over
+                             10^5 and 10^6 bits
+np_ml_ratio                  The same media with an NP measure of 3 * 10^5 bits and an ML
+                             measure of 10^5 bits on the following gates. The ratio of the two
+                             records' BER is at least the model's ratio over 1.3
+np_taps_adapt                NP measure of 2 * 10^5 bits with the predictor adapting from zero
+                             (np_mu_shift 10). Record word 60 within 0.05 of the least-squares
+                             predictor of the model's error sequence in the instance's
+                             arithmetic
+np_pred_gain                 NP measure of 10^5 bits with fixed taps. MSE over PRED_ERR from the
+                             record within 0.3 dB of the model's prediction gain for the same
+                             taps and rule
 ============================ ===================================================================
 
 Proofs

@@ -15,6 +15,7 @@ TAP_MAX = 255
 
 Y_SHIFT = 3
 Y_LIMIT = 63
+Z_LIMIT = 127
 
 ACC_FRACTION = 16
 ACC_MIN = TAP_MIN << ACC_FRACTION
@@ -153,12 +154,16 @@ def quantize(values):
 
 
 def exact_whiten(yq, c1, c2):
-    """Whitened samples in units of 1/128 of a quantized sample."""
+    """z(k) = clip((128 yq(k) - p1 yq(k-1) - p2 yq(k-2) + 64) >> 7), zero history at gate start.
+
+    A window takes the two samples before its first step from the gate, so
+    whitening the whole gate with the window's taps gives every window's z.
+    """
     yq = np.asarray(yq, dtype=np.int64)
     z = TAP_UNIT * yq
     z[1:] -= c1 * yq[:-1]
     z[2:] -= c2 * yq[:-2]
-    return z
+    return np.clip((z + (TAP_UNIT >> 1)) >> 7, -Z_LIMIT, Z_LIMIT)
 
 
 def ml_levels(target):
@@ -174,15 +179,25 @@ def ml_levels(target):
     return np.where(index >= 8, half, -half[15 - index])
 
 
-def exact_levels(target, c1, c2):
-    """Level table in units of 1/128 of a quantized sample.
+def prediction_taps(target, c1, c2):
+    """q(j) = clip((p1 g(j-1) + p2 g(j-2) + 512) >> 10) for j = 1 to 5."""
+    g = [0] + [int(t) for t in target] + [0, 0]
+    return np.array([np.clip((c1 * g[j] + c2 * g[j - 1] + 512) >> 10, -Y_LIMIT, Y_LIMIT)
+                     for j in range(1, 6)], dtype=np.int64)
 
-    Each level is the whitened sequence of three ML levels, so with
-    c1 = c2 = 0 the metrics are the ML ones scaled by 128^2.
+
+def exact_levels(target, c1, c2):
+    """Level of every index {b(k), ..., b(k-5)}, b(k) in bit 5.
+
+    The levels of newest bit 1 are the ML level of the first four bits less
+    the prediction part tap by tap, and the others are their negatives.
     """
     ml = ml_levels(target)
+    q = prediction_taps(target, c1, c2)
+    m = np.arange(32)
+    half = ml[8 + (m >> 2)] - sum((2 * ((m >> (5 - j)) & 1) - 1) * q[j - 1] for j in range(1, 6))
     index = np.arange(64)
-    return (TAP_UNIT * ml[index >> 2] - c1 * ml[(index >> 1) & 15] - c2 * ml[index & 15])
+    return np.where(index >= 32, half[index & 31], -half[~index & 31])
 
 
 # ---------------------------------------------------------------------------
