@@ -94,12 +94,13 @@ def level_table(h):
 # ---------------------------------------------------------------------------
 
 def run_windows(frames, live, levels, exact):
-    """Decided bit of every step of each row of frames.
+    """Decided bit of every step of each row of frames, levels holding a table per row.
 
     Metrics start equal and survivor bits start at zero. A tie keeps c = 0,
     and the final state is the lowest-numbered one of the smallest metric.
     """
     count, length = frames.shape
+    shared = len(levels) == 1 or bool(np.all(levels == levels[0]))
     metric = np.zeros((count, STATES), dtype=np.int64 if exact else np.float64)
     survivor = np.zeros((count, STATES), dtype=np.int64)
     choices = np.zeros((length, count, STATES), dtype=np.int64)
@@ -110,7 +111,11 @@ def run_windows(frames, live, levels, exact):
         older = []
         for c in (0, 1):
             bits = survivor[:, PRED[c]]
-            level = levels[(NEXT << 3)[None, :] | (c << 2) | bits]
+            index = (NEXT << 3)[None, :] | (c << 2) | bits
+            if shared:
+                level = levels[0][index]
+            else:
+                level = np.take_along_axis(levels, index, axis=1)
             if exact:
                 branch = level * level - 2 * sample * level
             else:
@@ -204,30 +209,47 @@ def exact_levels(target, c1, c2):
 # Detector
 # ---------------------------------------------------------------------------
 
-def npml_detect(y, target, p1, p2, exact=False, windowed=True):
+def npml_detect(y, target, p1, p2, exact=False, windowed=True, window_taps=None):
     """Decided bits of one gate from its equalizer outputs y.
 
     Taps p1 and p2 are real values. In exact mode y holds the 10-bit
     equalizer outputs, target the integer taps g0 to g3, and the taps must
-    be multiples of 1/128 within the NP_TAPS range. With windowed False the
-    floating-point detector runs over the whole gate as one sequence.
+    be multiples of 1/128 within the NP_TAPS range. window_taps, if given,
+    holds the real taps (p1, p2) of each window k and replaces p1 and p2.
+    With windowed False the floating-point detector runs over the whole gate
+    as one sequence.
     """
     total = len(y)
     if total == 0:
         return np.zeros(0, dtype=np.uint8)
-    if exact:
-        c1, c2 = tap_code(p1), tap_code(p2)
-        z = exact_whiten(quantize(y), c1, c2)
-        levels = exact_levels(target, c1, c2)
-    else:
+    if not windowed:
+        if exact or window_taps is not None:
+            raise ValueError("npml_detect: one sequence is floating point with one tap pair")
         z = whiten(y, p1, p2)
-        levels = level_table(whitened_target(target, p1, p2))
-    if not windowed and not exact:
-        frames = z[None, :]
-        live = np.ones_like(frames, dtype=bool)
-        return run_windows(frames, live, levels, False)[0]
-    frames, live = frame_gate(z)
-    decided = run_windows(frames, live, levels, exact)
+        levels = level_table(whitened_target(target, p1, p2))[None, :]
+        return run_windows(z[None, :], np.ones((1, total), dtype=bool), levels, False)[0]
+
+    blocks = (total + BLOCK - 1) // BLOCK
+    if window_taps is None:
+        window_taps = [(p1, p2)] * blocks
+    if len(window_taps) < blocks:
+        raise ValueError(f"npml_detect: {len(window_taps)} tap pairs for {blocks} windows")
+    samples = quantize(y) if exact else np.asarray(y, dtype=np.float64)
+    rows = [(tap_code(a), tap_code(b)) if exact else (float(a), float(b))
+            for a, b in window_taps[:blocks]]
+    table = {}
+    for pair in set(rows):
+        table[pair] = (exact_levels(target, *pair) if exact
+                       else level_table(whitened_target(target, *pair)))
+    tables = [table[pair] for pair in rows]
+    frames, live = frame_gate(np.arange(total))
+    index = np.where(live, frames, -1)
+    z = np.zeros(frames.shape, dtype=np.int64 if exact else np.float64)
+    for pair in set(rows):
+        chosen = np.array([row == pair for row in rows])
+        whole = exact_whiten(samples, *pair) if exact else whiten(samples, *pair)
+        z[chosen] = np.where(live[chosen], whole[np.clip(index[chosen], 0, total - 1)], 0)
+    decided = run_windows(z, live, np.stack(tables), exact)
     return decided[:, WARMUP:WARMUP + BLOCK].reshape(-1)[:total]
 
 

@@ -438,6 +438,30 @@ def npml_without_taps_is_ml():
 
 
 @check
+def npml_exact_matches_detector_model():
+    unit = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "unit",
+                        "detector_stream")
+    sys.path.insert(0, unit)
+    import det_model
+    rng = np.random.default_rng(37)
+    targets = ((64, 64, -64, -64), (64, 0, -64, 0), (96, 32, -96, -32), (200, -150, 30, 90))
+    for trial in range(8):
+        target = targets[trial % 4]
+        count = int(rng.integers(1, 2000))
+        bits = rng.integers(0, 2, count).astype(np.uint8)
+        y = np.clip(np.rint(reference.ideal_output(bits, target)
+                            + rng.normal(0.0, (0, 20, 60, 300)[trial % 4], count)), -512, 511)
+        windows = (count + 63) // 64
+        codes = [tuple(int(v) for v in rng.integers(-256, 256, 2))
+                 for _ in range(1 if trial < 4 else windows)]
+        codes = codes * windows if len(codes) == 1 else codes
+        expected = det_model.detect_gate_np(y.astype(np.int64), target, codes)
+        seen = npml.npml_detect(y.astype(np.int64), target, 0.0, 0.0, exact=True,
+                                window_taps=[(a / 128, b / 128) for a, b in codes])
+        assert np.array_equal(seen, expected), trial
+
+
+@check
 def npml_noiseless_with_taps():
     rng = np.random.default_rng(32)
     bits = rng.integers(0, 2, 3000).astype(np.uint8)
