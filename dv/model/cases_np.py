@@ -196,11 +196,12 @@ def gates_for(bits):
     return int(np.ceil(bits / (PER_GATE - 500))) + 1
 
 
-def write_plan(build_dir, plan):
+def write_plan(build_dir, plan, judged=True):
     os.makedirs(build_dir, exist_ok=True)
     with open(os.path.join(build_dir, "np_plan.json"), "w") as handle:
         json.dump(plan, handle, indent=1)
-    open(os.path.join(build_dir, "check"), "w").close()
+    if judged:
+        open(os.path.join(build_dir, "check"), "w").close()
 
 
 def read_plan(gen_dir):
@@ -272,7 +273,7 @@ def np_ber_case(build_dir, np_bits, ml_bits=0, ber_check=True):
             "model_np_ber": np_errors / np_count, "model_ml_ber": ml_errors / ml_count}
     if ml_bits:
         plan.update(ml_model_errors=ml_model.counter("ERRORS"), ml_bits=ml_bits)
-    write_plan(build_dir, plan)
+    write_plan(build_dir, plan, judged=bool(ml_bits))
     bench.notes.update(noise=f"{media.noise:.3f}", fit_snr=f"{media.fit_snr:.2f}",
                        model_taps="{:.4f} {:.4f}".format(*media.model_taps),
                        instance_taps="{:.4f} {:.4f}".format(*media.instance_taps),
