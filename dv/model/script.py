@@ -172,6 +172,9 @@ class Script:
     def cnt(self, number, index, value):
         self.add("cnt", hex_word(number), hex_word(index), hex_word(value, 48))
 
+    def cnteq(self, number, index, other):
+        self.add("cnteq", hex_word(number), hex_word(index), hex_word(other))
+
     def cntrange(self, number, index, low, high):
         self.add("cntrange", hex_word(number), hex_word(index), hex_word(low, 48),
                  hex_word(high, 48))
@@ -270,8 +273,7 @@ class Script:
         """Counters and result words of a measure record from the model.
 
         MSE is checked for range only. In ML mode PRED_ERR adds what MSE adds,
-        so its high word is held to the same range and a measure without
-        checked bits has none.
+        so the two must be equal.
         """
         ranges = ranges or {}
         for i, name in enumerate(checker.COUNTER_NAMES):
@@ -294,12 +296,11 @@ class Script:
         self.rec(number, 3, saturated)
         self.rec(number, RESULT_DET_MODE, mode_code(mode))
         self.rec(number, RESULT_TAPS, taps_word, taps_mask)
-        checked = measure.counter("CHECKED")
-        if checked == 0:
+        if mode_code(mode) == 0:
+            self.cnteq(number, PRED_ERR, checker.COUNTER["MSE"])
+        elif measure.counter("CHECKED") == 0:
             self.rec(number, RESULT_PRED_ERR, 0)
             self.rec(number, RESULT_PRED_ERR + 1, 0)
-        elif mode_code(mode) == 0 and mse_bounds is None and "MSE" not in ranges:
-            self.recrange(number, RESULT_PRED_ERR + 1, 0, (checked * 4096) >> 32)
         self.rec(number, 63, 0)
 
     def expect_results(self, number, mode="ml", taps_word=None):
