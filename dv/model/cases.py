@@ -38,7 +38,7 @@ RESET_VALUES["DEFAULTS"] = 0x00000013
 
 READ_ONLY = ("ID", "VERSION", "STATUS", "DET_LATENCY", "QUEUE_STATUS", "RING_WR")
 UNMAPPED = (0x044, 0x0FC, 0x12C, 0x1A4, 0x1A8, 0x1AC, 0x1B0, 0x20C,
-            0x24C, 0x258, 0x3D8, 0x7FC)
+            0x24C, 0x258, 0x3D8, 0x3DC, 0x7FC)
 STATUS_MASK = 0xDF
 
 
@@ -1031,3 +1031,4 @@ import cases_data  # noqa: E402,F401
 import cases_average  # noqa: E402,F401
 import cases_cover  # noqa: E402,F401
 import cases_spec  # noqa: E402,F401
+import cases_np  # noqa: E402,F401

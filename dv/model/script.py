@@ -47,8 +47,11 @@ for _i, _v in enumerate((64, 64, -64, -64)):
 OKAY = 0
 SLVERR = 2
 
-# Counter 26 of a record, PRED_ERR in the measure's result words
+DET_MODE = {"ml": 0, "np": 1}
 PRED_ERR = 26
+RESULT_DET_MODE = 59
+RESULT_TAPS = 60
+RESULT_PRED_ERR = 61
 
 OPCODE = {"measure": 1, "average": 2, "scope": 3, "stream": 4, "histo": 5, "abort": 6}
 RECORD_BYTES = 256
@@ -78,8 +81,27 @@ def descriptor(opcode, words=(), channel_number=0, wait_index=False, commit=Fals
     return out[:8]
 
 
-def measure_words(pattern, target, bits, adapt=True):
-    word1 = checker.PATTERN_CODE[pattern] | (checker.TARGET_CODE[target] << 4) | (int(adapt) << 8)
+def mode_code(mode):
+    return DET_MODE[mode] if isinstance(mode, str) else int(mode)
+
+
+def np_taps_word(p1, p2):
+    """NP_TAPS for taps in units of 1/128."""
+    return (int(p1) & 0x1FF) | ((int(p2) & 0x1FF) << 16)
+
+
+def np_ctrl_word(adapt=False, freeze=False, mu_shift=8):
+    return int(adapt) | (int(freeze) << 1) | ((mu_shift & 0x1F) << 8)
+
+
+def defaults_word(pattern="prbs7", target="epr4", adapt=True, mode="ml"):
+    return (checker.PATTERN_CODE[pattern] | (checker.TARGET_CODE[target] << 4)
+            | (int(adapt) << 8) | (mode_code(mode) << 9))
+
+
+def measure_words(pattern, target, bits, adapt=True, mode="ml"):
+    word1 = (checker.PATTERN_CODE[pattern] | (checker.TARGET_CODE[target] << 4)
+             | (int(adapt) << 8) | (mode_code(mode) << 9))
     return [word1, bits & WORD_MASK, (bits >> 32) & 0xFFFF]
 
 
@@ -246,8 +268,13 @@ class Script:
         for i in range(checker.COUNTERS):
             self.cnt(number, i, 0)
 
-    def expect_counters(self, number, measure, mse_bounds=None, ranges=None):
-        """Counters of a record from the model; MSE is checked for sign only."""
+    def expect_counters(self, number, measure, mse_bounds=None, ranges=None, mode="ml",
+                        taps_word=0, taps_mask=WORD_MASK):
+        """Counters and result words of a measure record from the model.
+
+        MSE is checked for range only. In ML mode PRED_ERR adds what MSE adds,
+        so the two must be equal.
+        """
         ranges = ranges or {}
         for i, name in enumerate(checker.COUNTER_NAMES):
             if name in ranges:
@@ -264,14 +291,28 @@ class Script:
             else:
                 self.cnt(number, i, measure.counters[i] & ((1 << 48) - 1))
         saturated = sum(1 << i for i, s in enumerate(measure.saturated) if s)
-        # ML mode: eps = e, so PRED_ERR is MSE, and the predictor taps stay
-        # at the NP_TAPS reset value
-        saturated |= (saturated >> checker.COUNTER["MSE"] & 1) << PRED_ERR
+        if mode_code(mode) == 0 and measure.saturated[checker.COUNTER["MSE"]]:
+            saturated |= 1 << PRED_ERR
         self.rec(number, 3, saturated)
-        self.rec(number, 59, 0)
-        self.rec(number, 60, 0)
-        self.cnteq(number, PRED_ERR, checker.COUNTER["MSE"])
+        self.rec(number, RESULT_DET_MODE, mode_code(mode))
+        self.rec(number, RESULT_TAPS, taps_word, taps_mask)
+        if mode_code(mode) == 0:
+            self.cnteq(number, PRED_ERR, checker.COUNTER["MSE"])
+        elif measure.counter("CHECKED") == 0:
+            self.rec(number, RESULT_PRED_ERR, 0)
+            self.rec(number, RESULT_PRED_ERR + 1, 0)
         self.rec(number, 63, 0)
+
+    def expect_results(self, number, mode="ml", taps_word=None):
+        """Result words 59 and 60 of a measure record."""
+        self.rec(number, RESULT_DET_MODE, mode_code(mode))
+        if taps_word is not None:
+            self.rec(number, RESULT_TAPS, taps_word)
+
+    def dump_record(self, number, name):
+        """Record number into file name of the run folder."""
+        slot = number % self.ring_slots if self.ring_slots else number
+        self.dump_memory(RING_BASE + slot * RECORD_BYTES, RECORD_BYTES // 4, name)
 
     def write(self, path):
         with open(path, "w") as handle:
