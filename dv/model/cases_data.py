@@ -79,18 +79,29 @@ def windows(bench, stream=STREAM_WINDOW, capture=CAPTURE_WINDOW, histo=HISTO_WIN
 
 
 def commit_gate(bench, pattern="prbs15", extra=None, slots=64, gap_cycles=1500,
-                cookie=0x0C00, samples=4300):
-    """A first gate whose measure commits the setup and ends DONE in it."""
+                cookie=0x0C00, samples=4300, mode=None):
+    """A first gate whose measure commits the setup and ends DONE in it.
+
+    A detector mode, when given, adds its registers to the setup and pushes
+    the measure in the mode it chooses.
+    """
     info = bench.gate(pattern, samples=samples, gap_cycles=gap_cycles)
     bits = bench.checked_per_gate(pattern, bench.target, [info])[0] // 2
     model = bench.measure_model(pattern, bench.target, bits, [info])
+    if mode is not None:
+        extra = dict(mode.registers(), **(extra or {}))
     bench.start(slots=slots, extra=extra)
     windows(bench)
-    bench.push_measure(pattern, bench.target, bits, cookie=cookie, adapt=False)
+    if mode is None:
+        bench.push_measure(pattern, bench.target, bits, cookie=cookie, adapt=False)
+    else:
+        mode.push_commit(bench, pattern, bench.target, bits, cookie)
     return info, model
 
 
-def expect_commit(bench, model, cookie=0x0C00):
+def expect_commit(bench, model, cookie=0x0C00, mode=None):
+    if mode is not None:
+        return mode.expect_commit(bench, model, cookie)
     return bench.expect_measure(model, cookie, "DONE")
 
 
@@ -249,12 +260,18 @@ def check_streams(gen_dir, run_dir):
 # ---------------------------------------------------------------------------
 # Stream
 # ---------------------------------------------------------------------------
-def stream_case(build_dir, rate, freq_offset, gate_count, samples, ready=60):
-    """Bits and error flags of every gate against the model, port ready on `ready` %."""
+def stream_case(build_dir, rate, freq_offset, gate_count, samples, ready=60, mode=None):
+    """Bits and error flags of every gate against the model, port ready on `ready` %.
+
+    With a detector mode the setup carries its registers, the gates of the
+    stream take it from DEFAULTS, and the mode confirms the model's bits.
+    """
     bench = data_bench(rate, freq_offset)
     s = bench.script
-    first, commit_model = commit_gate(bench)
+    first, commit_model = commit_gate(bench, mode=mode)
     infos, gates = stream_gate_bits(bench, gate_count, samples=samples)
+    if mode is not None:
+        mode.confirm(bench, infos, gates)
     model = data.StreamModel(errors=True, gates=gate_count)
     for gate in gates:
         model.gate(gate)
@@ -264,9 +281,11 @@ def stream_case(build_dir, rate, freq_offset, gate_count, samples, ready=60):
     s.wait_line(first.rise_cycle + 20)
     s.push(data.stream_descriptor(gate_count, errors=True, cookie=0x51))
     s.ring(1, RECORD_TIMEOUT)
-    expect_commit(bench, commit_model)
+    expect_commit(bench, commit_model, mode=mode)
     s.ring(2, infos[-1].fall_cycle + RECORD_TIMEOUT)
     expect_streams(bench, build_dir, gates, [stream_spec(count=gate_count, cookie=0x51)])
+    if mode is not None:
+        mode.write_records(build_dir)
     s.rd("STATUS", 0, 0xF)
     s.wait_play()
     bench.notes.update(bits=[len(g.detected) for g in gates],
