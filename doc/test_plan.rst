@@ -238,6 +238,30 @@ abort_measure_end            Aborts swept across the cycle in which a measure re
                              ABORTED with CHECKED between the value read and the bits
 gear_end                     TR_GEAR reset value and mask, measures with gear_end 64, 4,000
                              and 0 exact against the model
+np_measure_basic             A measure over three NP gates with fixed taps, DONE in the third,
+                             with the mode and taps of the record exact and PRED_ERR held to a
+                             bound from MSE (the short NP case of the gate-level run)
+np_stream_gates_*,           The streams of stream_gates_* and stream_long_* with every gate
+np_stream_long_*             in NP mode through DEFAULTS, at 3.6 Gb/s +0.2 % and 1.92 Gb/s
+                             -0.2 %, and the model's decisions confirmed on its own y
+np_mode_alternate_ml,        ML and NP gates alternating 64 cycles apart, with measures of one
+np_mode_alternate_np,        mode on every other gate and DEFAULTS of the other mode between
+np_mode_mixed                them (or measures of both modes), a stream across every gate
+np_mode_exact                The same with noise, every streamed bit equal to the model's
+                             decisions in the gate's own mode on the gate's captured y
+np_exact_mild,               Noisy NP gates with taps (0.31, -0.19) and with both taps at
+np_exact_ends_*              either end of their range, every streamed bit equal to the
+                             model's decisions on the gate's captured y
+np_taps_ends                 Quiet NP measures with taps at the ends of their range, exact
+                             counters, mode and taps in the record
+np_gate_drop                 NP gates with adapting taps that end with 1 to 7 samples in the
+                             last block and at other places in the last window, every bit
+                             streamed
+np_erased_region,            An erased region and a burst that forces relock in NP gates,
+np_relock_burst              with counters bounded over the erasure and exact otherwise
+np_adapt_measure,            NP measures with adapting taps at np_mu_shift 8 and 3, their
+np_adapt_fast                gates streamed bit for bit, taps and PRED_ERR in the record
+                             held to the model's range
 ============================ ===================================================================
 
 Proofs

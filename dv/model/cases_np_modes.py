@@ -15,9 +15,10 @@ import reference
 import script as scr
 from bench import DRAIN_CYCLES, RECORD_TIMEOUT
 from cases import check, expect_abort, finish, test, test_table
-from cases_data import (DEFAULTS_RESET, GATE_BITS, LONG_GATE_BITS, check_streams, commit_gate,
-                        data_bench, expect_commit, expect_streams, stream_case, stream_gate_bits,
-                        stream_spec, windows)
+from cases_data import (CAPTURE_BASE, DEFAULTS_RESET, GATE_BITS, LONG_GATE_BITS, STREAM_BASE,
+                        STREAM_PREAMBLE, check_streams, commit_gate, data_bench, expect_commit,
+                        expect_streams, parse_stream, stream_case, stream_gate_bits, stream_spec,
+                        windows)
 
 ML = 0
 NP = 1
@@ -328,6 +329,130 @@ def np_table(function, rows):
 
 
 # ---------------------------------------------------------------------------
+# Gates decided bit for bit from the captured y
+# ---------------------------------------------------------------------------
+# ADC noise of the exact cases, in LSB rms on an amplitude of 100. ML then
+# makes a few errors in 10^3 bits, and NP decides tens of bits a gate
+# otherwise. The mode test's taps are larger and take less noise, so that
+# its measures keep lock.
+EXACT_NOISE = 12.0
+MODE_NOISE = 10.0
+EXACT_FILLER = 2000
+
+
+def noisy_gates(bench, count, noise):
+    """Noisy stream gates 64 cycles apart, then a quiet gate in which a capture ends."""
+    infos = [bench.gate("prbs15", samples=GATE_BITS, preamble=STREAM_PREAMBLE, noise_rms=noise,
+                        edits=[("flip", 700 + 37 * k, 1)]) for k in range(count)]
+    infos.append(bench.gate("prbs15", samples=EXACT_FILLER, gap_cycles=1500))
+    return infos, [data.gate_bits(bench, info, "prbs15") for info in infos[:count]]
+
+
+def capture_post(infos, bench):
+    """Samples from T0 that cover every block of the gates and end in the next gate.
+
+    A gate of N T-samples has N // 8 full blocks and a last one of N mod 8
+    samples, a block being one probe cycle. Two blocks a gate cover a
+    T-sample more or fewer than the model has.
+    """
+    blocks = sum(len(bench.detected(info)) // 8 + 3 for info in infos)
+    post = 8 * (blocks + 16)
+    if post > 32768:
+        raise ValueError(f"a capture of {post} samples does not fit")
+    return post
+
+
+def model_differences(bench, infos, taps):
+    """Bits in which the model's NP decisions on its own y differ from ML and from the media."""
+    stimulus = Detector().stimulus(bench)
+    out = []
+    for info in infos:
+        y = model_y(bench, stimulus, info)
+        ml = decide(bench, info, y, (0, 0))
+        np_bits = decide(bench, info, y, taps)
+        written = np.asarray(bench.detected(info))
+        out.append((int(np.sum(ml != written)), int(np.sum(np_bits != written)),
+                    int(np.sum(np_bits != ml))))
+    return out
+
+
+def expect_exact(bench, build_dir, count, stream_record, stream_cookie, scope_record,
+                 scope_cookie, post, setups):
+    """Stream and capture records, their regions dumped for check_exact."""
+    s = bench.script
+    s.expect_head(stream_record, "stream", "DONE", stream_cookie)
+    s.expect_zero_counters(stream_record)
+    beats = sum(GATE_BITS // 64 + 16 for _ in range(count)) + 64
+    s.dump_memory(STREAM_BASE, 4 * beats, "exact_stream.dump")
+    s.ring(scope_record + 1, RECORD_TIMEOUT)
+    data.expect_data_record(s, scope_record, "scope", "DONE", scope_cookie,
+                            address=CAPTURE_BASE, length=2 * post,
+                            results=[0, post, None, None, None])
+    s.dump_memory(CAPTURE_BASE, post // 2, "exact_capture.dump")
+    levels = checker.target_levels("epr4", bench.setup)
+    with open(os.path.join(build_dir, "exact.txt"), "w") as handle:
+        handle.write(" ".join(str(v) for v in levels) + "\n")
+        for det_mode, taps in setups:
+            handle.write(f"{det_mode} {taps[0]} {taps[1]}\n")
+    open(os.path.join(build_dir, "check"), "w").close()
+
+
+def captured_samples(words):
+    """Signed 16-bit samples of a capture dump, None where nothing was written."""
+    out = []
+    for word in words:
+        if word is None:
+            out += [None, None]
+            continue
+        for half in (word & 0xFFFF, word >> 16):
+            out.append(half - 0x10000 if half & 0x8000 else half)
+    return out
+
+
+def check_exact(gen_dir, run_dir):
+    """Every streamed bit against the model's decisions on the gate's captured y.
+
+    Gate k's y starts in the capture after the blocks of the gates before
+    it, each gate taking N // 8 + 1 probe cycles for its N samples.
+    """
+    errors = []
+    lines = open(os.path.join(gen_dir, "exact.txt")).read().split("\n")
+    levels = tuple(int(v) for v in lines[0].split())
+    setups = [tuple(int(v) for v in line.split()) for line in lines[1:] if line.strip()]
+    gates, _ = parse_stream(scr.read_image(os.path.join(run_dir, "exact_stream.dump")))
+    samples = captured_samples(scr.read_image(os.path.join(run_dir, "exact_capture.dump")))
+    if len(gates) != len(setups):
+        errors.append(f"stream holds {len(gates)} gates, {len(setups)} expected")
+    start = 0
+    for k, ((bits, _, trailer, _), (det_mode, p1, p2)) in enumerate(zip(gates, setups)):
+        count = len(bits)
+        y = samples[start:start + count]
+        if len(y) < count or None in y:
+            errors.append(f"gate {k}: the capture does not hold its {count} samples")
+            break
+        if trailer[1]:
+            errors.append(f"gate {k}: trailer flags {trailer[1]}")
+        taps = (p1 / npml.TAP_UNIT, p2 / npml.TAP_UNIT)
+        decided = npml.npml_detect(np.asarray(y, dtype=np.int64), levels, *taps, exact=True)
+        wrong = np.nonzero(decided != bits)[0]
+        if len(wrong):
+            others = {}
+            for shift in (-8, 8):
+                moved = samples[start + shift:start + shift + count]
+                if start + shift >= 0 and None not in moved and len(moved) == count:
+                    again = npml.npml_detect(np.asarray(moved, dtype=np.int64), levels, *taps,
+                                             exact=True)
+                    others[shift] = int(np.sum(again != bits))
+            errors.append(f"gate {k} (mode {det_mode}, taps {p1} {p2}): {len(wrong)} of {count} "
+                          f"bits differ from the model's decisions on the captured y, first at "
+                          f"bit {wrong[0]} (with y moved by a block: {others})")
+        print(f"check: gate {k} mode {det_mode} taps {p1} {p2}: {count} bits, "
+              f"{len(wrong)} differ")
+        start += 8 * (count // 8 + 1)
+    return errors
+
+
+# ---------------------------------------------------------------------------
 # Streams in NP mode
 # ---------------------------------------------------------------------------
 STREAM_TAPS = (40, -24)
@@ -353,28 +478,35 @@ np_table(np_stream_case, {
 MODE_TAPS = (96, -48)
 
 
-def mode_change_case(build_dir, default_mode, measure_modes):
+def mode_change_case(build_dir, default_mode, measure_modes, noise=None):
     """ML and NP gates 64 cycles apart, a stream across them all.
 
-    Measure k owns gate 2k. It counts every checked bit of its gate, so it
-    ends while gate 2k + 1 is open and the next queued measure owns gate
-    2k + 2. The odd gates belong to no measure and take DEFAULTS. Taps of
-    0.75 and -0.375 make a window that whitened with one mode's taps and
-    took the other mode's levels decide the preamble and data wrongly.
+    Measure k owns gate 2k and counts half of its checked bits, so it ends
+    well before gate 2k + 1 opens. Measure k + 1 is pushed while gate 2k + 1
+    is open, which therefore belongs to no command and takes DEFAULTS, and
+    it owns gate 2k + 2. Taps of 0.75 and -0.375 make a window that whitened
+    with one mode's taps and took the other mode's levels decide wrongly.
+
+    With noise set, the gates carry that much noise, a capture of the
+    equalized probe holds every gate's y, and the check after the run
+    decides each gate from it in its own mode with the model and compares
+    every bit of the stream (exact). The measures are then judged by their
+    status, mode and taps only.
     """
     mode = Detector(*MODE_TAPS, default_mode=default_mode)
     bench = data_bench(3.6, 0.002)
     s = bench.script
     count = 2 * len(measure_modes)
-    infos, gates = stream_gate_bits(bench, count, samples=GATE_BITS)
-    gate_modes = []
-    for k in range(count):
-        gate_modes.append(measure_modes[k // 2] if k % 2 == 0 else default_mode)
-    mode.confirm(bench, infos, gates, modes=gate_modes)
+    gate_modes = [measure_modes[k // 2] if k % 2 == 0 else default_mode for k in range(count)]
+    if noise is None:
+        infos, gates = stream_gate_bits(bench, count, samples=GATE_BITS)
+        mode.confirm(bench, infos, gates, modes=gate_modes)
+    else:
+        infos, gates = noisy_gates(bench, count, noise)
     models = []
     for k, det_mode in enumerate(measure_modes):
         info = infos[2 * k]
-        bits = bench.checked_per_gate("prbs15", "epr4", [info])[0]
+        bits = bench.checked_per_gate("prbs15", "epr4", [info])[0] // 2
         models.append((det_mode, bits, bench.measure_model("prbs15", "epr4", bits, [info])))
 
     s.timeout(infos[-1].fall_cycle + 200000)
@@ -382,16 +514,30 @@ def mode_change_case(build_dir, default_mode, measure_modes):
     bench.start(extra=mode.registers())
     windows(bench)
     s.push(data.stream_descriptor(count, errors=True, cookie=0x5A0))
-    for k, (det_mode, bits, _) in enumerate(models):
-        mode.push_measure(bench, "prbs15", "epr4", bits, cookie=0x5B0 + k, det_mode=det_mode)
+    if noise is not None:
+        post = capture_post(infos[:count], bench)
+        s.push(data.scope_descriptor("equalized", "rise", 0, post, cookie=0x5A1))
     s.play()
-    s.ring(len(models), infos[-1].fall_cycle + RECORD_TIMEOUT)
     for k, (det_mode, bits, model) in enumerate(models):
-        mode.expect_measure(bench, model, 0x5B0 + k, "DONE", det_mode=det_mode)
+        if k > 0:
+            s.wait_line(infos[2 * k - 1].rise_cycle + 20)
+        mode.push_measure(bench, "prbs15", "epr4", bits, cookie=0x5B0 + k, det_mode=det_mode)
+        s.ring(k + 1, infos[2 * k].fall_cycle + RECORD_TIMEOUT)
+        if noise is None:
+            mode.expect_measure(bench, model, 0x5B0 + k, "DONE", det_mode=det_mode)
+        else:
+            number = s.next_record()
+            s.expect_head(number, "measure", "DONE", 0x5B0 + k, 0, 0)
+            s.rec(number, RESULT_MODE, det_mode)
+            s.rec(number, RESULT_TAPS, scr.np_taps_word(*MODE_TAPS))
     s.ring(len(models) + 1, infos[-1].fall_cycle + RECORD_TIMEOUT)
-    expect_streams(bench, build_dir, gates,
-                   [stream_spec(count=count, record=len(models), cookie=0x5A0)])
-    mode.write_records(build_dir)
+    if noise is None:
+        expect_streams(bench, build_dir, gates,
+                       [stream_spec(count=count, record=len(models), cookie=0x5A0)])
+        mode.write_records(build_dir)
+    else:
+        expect_exact(bench, build_dir, count, len(models), 0x5A0, len(models) + 1, 0x5A1,
+                     post, [(m, MODE_TAPS if m == NP else (0, 0)) for m in gate_modes])
     s.rd("STATUS", 0, 0xF)
     s.wait_play()
     bench.notes.update(gate_modes=gate_modes, bits=[len(g.detected) for g in gates])
@@ -403,6 +549,58 @@ np_table(mode_change_case, {
     "np_mode_alternate_np": (ML, (NP, NP, NP, NP)),
     "np_mode_mixed":        (NP, (ML, NP, ML, NP)),
 })
+test_table(mode_change_case, {"np_mode_exact": (NP, (ML, NP, ML), MODE_NOISE)})
+check("np_mode_exact")(check_exact)
+
+
+# ---------------------------------------------------------------------------
+# Bit-exact decisions from the captured equalizer output
+# ---------------------------------------------------------------------------
+def exact_taps_case(build_dir, taps):
+    """NP gates with noise, decided bit for bit from their captured y (exact).
+
+    The channel noise makes ML and NP decide differently, so the bits show
+    the mode, the taps and the quantization, metric widths and tie rules of
+    the detector. A first quiet gate commits the setup. Three noisy gates
+    64 cycles apart take NP mode and the taps from DEFAULTS, one stream holds
+    their bits and one capture of the equalized probe their y, and a quiet
+    gate after them lets the capture end. The check after the run decides
+    each gate from its captured y with the model and compares every bit.
+    """
+    mode = Detector(*taps)
+    bench = data_bench(3.0)
+    s = bench.script
+    first, commit_model = commit_gate(bench, mode=mode)
+    count = 3
+    infos, _ = noisy_gates(bench, count, EXACT_NOISE)
+    post = capture_post(infos[:count], bench)
+    s.timeout(infos[-1].fall_cycle + 200000)
+    s.axi_ready(60)
+    s.play()
+    s.wait_line(first.rise_cycle + 20)
+    s.push(data.stream_descriptor(count, errors=True, cookie=0x630))
+    s.ring(1, RECORD_TIMEOUT)
+    expect_commit(bench, commit_model, mode=mode)
+    s.comment("the capture starts once the first gate's blocks have passed the probe")
+    s.wait_line(first.fall_cycle + 500)
+    s.push(data.scope_descriptor("equalized", "rise", 0, post, cookie=0x631))
+    s.ring(3, infos[-1].fall_cycle + RECORD_TIMEOUT)
+    expect_exact(bench, build_dir, count, 1, 0x630, 2, 0x631, post, [(NP, taps)] * count)
+    s.wait_play()
+    bench.notes.update(differences=model_differences(bench, infos[:count], taps))
+    return finish(bench, build_dir)
+
+
+EXACT_TAPS = {
+    "np_exact_mild":           (STREAM_TAPS,),
+    "np_exact_ends_low_high":  ((npml.TAP_MIN, npml.TAP_MAX),),
+    "np_exact_ends_high_low":  ((npml.TAP_MAX, npml.TAP_MIN),),
+    "np_exact_ends_low_low":   ((npml.TAP_MIN, npml.TAP_MIN),),
+    "np_exact_ends_high_high": ((npml.TAP_MAX, npml.TAP_MAX),),
+}
+test_table(exact_taps_case, EXACT_TAPS)
+for _name in EXACT_TAPS:
+    check(_name)(check_exact)
 
 
 # ---------------------------------------------------------------------------
