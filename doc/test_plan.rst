@@ -274,7 +274,7 @@ np_gate_drop                 NP gates with adapting taps that end with 1 to 7 sa
                              streamed
 np_erased_region,            An erased region and a burst that forces relock in NP gates,
 np_relock_burst              with counters bounded over the erasure and exact otherwise
-np_adapt_measure,            NP measures with adapting taps at np_mu_shift 8 and 3, their
+np_adapt_measure,            NP measures with adapting taps at np_mu_shift 8 and 4, their
 np_adapt_fast                gates streamed bit for bit, taps and PRED_ERR in the record
                              held to the model's range
 ============================ ===================================================================

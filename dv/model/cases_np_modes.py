@@ -811,7 +811,7 @@ def adapting_measure(build_dir, rate, freq_offset, mu_shift, taps, spread, cooki
 np_table(adapting_measure, {
     # R21
     "np_adapt_measure": (3.6, 0.002, NP_MU_SHIFT, STREAM_TAPS, 12, 0x610),
-    "np_adapt_fast":    (3.0, 0.0, 3, STREAM_TAPS, 12, 0x620),
+    "np_adapt_fast":    (3.0, 0.0, 4, STREAM_TAPS, 12, 0x620),
 })
 
 
