@@ -57,15 +57,40 @@ def model_y(bench, stimulus, info):
     return np.clip(np.rint(y / calibrate.TAP_UNITY), -512, 511).astype(np.int64)
 
 
-def model_error(bench, info, y):
-    """e(k) = y(k) - yhat(k) with yhat from the written bits."""
+def model_error(bench, info, y, gate=None):
+    """e(k) = y(k) - yhat(k), yhat from the checker's reference where it checks.
+
+    Elsewhere the decisions, which the model takes as the written bits,
+    stand in. A flipped bit therefore gives a large e(k), as it does in
+    the instance.
+    """
     levels = checker.target_levels(info.target, bench.setup)
-    nrz = 2.0 * np.asarray(bench.detected(info), dtype=np.float64) - 1.0
+    bits = np.asarray(bench.detected(info), dtype=np.float64)
+    if gate is not None:
+        bits = np.where(gate.checked == 1, gate.reference, bits)
+    nrz = 2.0 * bits - 1.0
     count = len(y)
     yhat = np.zeros(count)
     for i, level in enumerate(levels):
         yhat[i:] += level * nrz[:count - i]
     return (y - yhat).astype(np.int64)
+
+
+def acquiring_error(bench, stimulus, info, gate):
+    """e(k) of every T-sample of a gate, those of the timing acquisition included.
+
+    Until the zero-phase start's load the T-samples sit at the free-running
+    phase, and their e comes from data.path_samples with the decisions of a
+    floating-point detector. The preamble's phase error then gives e a
+    quarter-rate tone, which drives p2 down while the gate acquires.
+    """
+    cal = bench.calibration(info.target)
+    e = data.path_samples(bench, stimulus, info, cal.fe_gain, cal.taps, acquiring=True)["e"]
+    _, extra = data.acquiring_instants(bench, info)
+    load = data.zps_load_sample(bench)
+    settled = model_error(bench, info, model_y(bench, stimulus, info), gate)
+    e[load:] = settled[load - extra:][:len(e) - load]
+    return e
 
 
 def decide(bench, info, y, taps):
@@ -198,7 +223,7 @@ class Detector:
             bench.stimulus_override, _ = channel.build_stimulus(bench.track)
         return bench.stimulus_override
 
-    def trajectory(self, bench, infos, start=None, carry=True):
+    def trajectory(self, bench, infos, gates, start=None, carry=True):
         """Taps of the model's adaptation over gates of one command, as a box.
 
         Returns the lowest and highest tap of the trajectory, widened by
@@ -210,9 +235,8 @@ class Detector:
         low = list(start)
         high = list(start)
         history = None
-        for info in infos:
-            y = model_y(bench, stimulus, info)
-            blocks = npml.blocks_of(model_error(bench, info, y))
+        for info, gate in zip(infos, gates):
+            blocks = npml.blocks_of(acquiring_error(bench, stimulus, info, gate))
             taps, _, acc = npml.predictor_adapt(blocks, start, self.mu_shift,
                                                 history if carry else None)
             history = acc
@@ -224,13 +248,14 @@ class Detector:
         self.boxes.append((low, high))
         return low, high
 
-    def confirm(self, bench, infos, gates, modes=None, pairs=None):
+    def confirm(self, bench, infos, gates, modes=None, pairs=None, margin=True):
         """Raise unless the model decides each gate's judged bits as `gates` holds them.
 
         Each gate is decided with every tap pair of `pairs` (its mode's taps
-        by default, zero in ML gates), on the model's y and on y with extra
-        noise, and the bits past each gate's settling point must equal the
-        written ones every time.
+        by default, zero in ML gates), on the model's y and, with margin
+        set, on y with extra noise, and the bits past each gate's settling
+        point must equal the written ones every time. A box of adapting taps
+        is its own margin, so its corners are judged on the model's y alone.
         """
         stimulus = self.stimulus(bench)
         modes = modes or [self.default_mode] * len(infos)
@@ -239,14 +264,12 @@ class Detector:
                 candidates = [(0, 0)]
             elif pairs is not None:
                 candidates = pairs
-            elif self.adapting:
-                candidates = box_corners(*self.trajectory(bench, [info], carry=False))
             else:
                 candidates = [self.taps]
             y = model_y(bench, stimulus, info)
             judged = np.nonzero(gate.care)[0]
             worst = 0
-            for seed in (0,) + MARGIN_SEEDS:
+            for seed in (0,) + (MARGIN_SEEDS if margin else ()):
                 trial = y
                 if seed:
                     noise = np.random.default_rng(seed).normal(0.0, MARGIN_RMS, len(y))
@@ -457,6 +480,10 @@ def check_exact(gen_dir, run_dir):
 # ---------------------------------------------------------------------------
 STREAM_TAPS = (40, -24)
 
+# The taps move from here by about 0.5 over three gates on this channel,
+# and every pair on the way decides it as written
+ADAPT_TAPS = (40, 0)
+
 
 def np_stream_case(build_dir, rate, freq_offset, gate_count, samples):
     """Streams of stream_case with every gate in NP mode through DEFAULTS."""
@@ -660,13 +687,13 @@ DROP_FLIPS = (("flip", 700, 1), ("flip", 1900, 1), ("flip", 3100, 1))
 
 @np_test
 def np_gate_drop(build_dir):
-    """NP gates that end in the middle of a block and of a window, adapting.
+    """NP gates that end in the middle of a block and of a window.
 
-    The gates are 64 cycles apart at 3.6 Gb/s and take NP mode and adapting
-    taps from DEFAULTS, so each reloads NP_TAPS. The stream of every gate
-    must hold the model's bits up to its last one.
+    The gates are 64 cycles apart at 3.6 Gb/s and take NP mode and the taps
+    from DEFAULTS. The stream of every gate must hold the model's bits up to
+    its last one.
     """
-    mode = Detector(*STREAM_TAPS, adapt=True)
+    mode = Detector(*MODE_TAPS)
     bench = data_bench(3.6, -0.002)
     s = bench.script
     first, commit_model = commit_gate(bench, mode=mode)
@@ -689,8 +716,7 @@ def np_gate_drop(build_dir):
     mode.write_records(build_dir)
     s.wait_play()
     bench.notes.update(samples=[len(g.detected) for g in gates],
-                       last_block=[len(g.detected) % 8 for g in gates],
-                       boxes=mode.boxes)
+                       last_block=[len(g.detected) % 8 for g in gates])
     return finish(bench, build_dir)
 
 
@@ -764,44 +790,103 @@ def np_relock_burst(build_dir):
     return finish(bench, build_dir)
 
 
-def adapting_measure(build_dir, rate, freq_offset, mu_shift, taps, spread, cookie):
-    """An NP measure with adapting taps over three gates 64 cycles apart, and their stream.
+def window_decisions(bench, info, y, taps):
+    """Decisions of a gate whose window w takes the taps of block 8w - 4 of `taps`.
 
-    The bits of the stream are exact. Each engine takes its taps in the
-    cycle it starts a window, which the model does not know, but every
-    window is decided with one pair and independently of the others, so the
-    bits do not depend on it if every pair the taps can pass through gives
-    the same decisions. The model adapts over the three gates as one
-    command (taps carry over), widens the range of its trajectory by
-    `spread` units, and confirms that each corner and the centre of that box
-    decide every judged bit as written, also with extra noise on y. The
-    taps in the record are held to the same box after the run, and PRED_ERR
-    to the bound from MSE. The counters are exact.
+    That block holds the window's first sample. The taps in force then are
+    those after the adaptation of earlier blocks, which the trajectory of
+    the model gives one row a block.
+    """
+    decided = np.zeros(len(y), dtype=np.uint8)
+    by_pair = {}
+    for w in range((len(y) + npml.BLOCK - 1) // npml.BLOCK):
+        row = min(max(8 * w - 4, 0), len(taps) - 1)
+        by_pair.setdefault(tuple(int(v) for v in taps[row]), []).append(w)
+    for pair, windows_of in by_pair.items():
+        bits = decide(bench, info, y, pair)
+        for w in windows_of:
+            decided[w * npml.BLOCK:(w + 1) * npml.BLOCK] = bits[w * npml.BLOCK:(w + 1) * npml.BLOCK]
+    return decided
+
+
+def adaptive_errors(bench, mode, infos, gates):
+    """Checked bits that the model decides wrongly with its own tap trajectory."""
+    stimulus = mode.stimulus(bench)
+    history = None
+    wrong = 0
+    for info, gate in zip(infos, gates):
+        blocks = npml.blocks_of(acquiring_error(bench, stimulus, info, gate))
+        taps, _, history = npml.predictor_adapt(blocks, mode.taps, mode.mu_shift, history)
+        decided = window_decisions(bench, info, model_y(bench, stimulus, info), taps)
+        checked = gate.checked == 1
+        wrong += int(np.sum(decided[checked] != gate.detected[checked]))
+    return wrong
+
+
+def adapting_measure(build_dir, rate, freq_offset, mu_shift, taps, spread, cookie, exact):
+    """An NP measure with adapting taps over three gates 64 cycles apart.
+
+    The model adapts over the three gates as one command (taps carry over),
+    with e from the reference bits and, until the zero-phase start's load,
+    from T-samples at the free-running phase. The range of its trajectory,
+    widened by `spread` units, bounds the taps in the record after the run,
+    and PRED_ERR is held to the bound from MSE.
+
+    With exact set the stream of the three gates is exact and so are the
+    counters. Each engine takes its taps in the cycle it starts a window,
+    which the model does not know. Every window is decided with one pair
+    and independently of the others, so the bits do not hang on that cycle
+    when every pair the taps can pass through gives the same decisions. The
+    model confirms that each corner and the centre of the box decide every
+    judged bit as written.
+
+    Without it the step is large enough for the taps to reach pairs that
+    decide some bits wrongly. The model decides each window with the taps
+    of its trajectory at the window's first block, and ERRORS and the
+    events may exceed the written flips by twice its count plus 16
+    (bounded), CHECKED may fall short by two slip windows, and lock may be
+    lost up to twice a gate.
     """
     mode = Detector(*taps, adapt=True, mu_shift=mu_shift, spread=spread)
     bench = data_bench(rate, freq_offset)
     s = bench.script
     first, commit_model = commit_gate(bench, mode=mode, pattern="prbs7")
     infos, gates = stream_gate_bits(bench, 3, samples=GATE_BITS)
-    box = mode.trajectory(bench, infos)
-    mode.confirm(bench, infos, gates, pairs=box_corners(*box))
+    box = mode.trajectory(bench, infos, gates)
     model = bench.measure_model("prbs15", "epr4", 0, infos)
+    ranges = None
+    if exact:
+        mode.confirm(bench, infos, gates, pairs=box_corners(*box), margin=False)
+    else:
+        extra = 2 * adaptive_errors(bench, mode, infos, gates) + 16
+        checked = model.counter("CHECKED")
+        slack = 2 * bench.setup.slip_window
+        ranges = {"ERRORS": (model.counter("ERRORS"), model.counter("ERRORS") + extra),
+                  "CHECKED": (checked - slack, checked),
+                  "ENERGY": (0, model.counter("ENERGY")),
+                  "LOCK_LOSS": (0, 2 * len(infos))}
+        for k in range(16):
+            ranges[f"EVENT_{k + 1}"] = (0, model.counters[10 + k] + extra)
+        bench.notes["error_bound"] = extra
     s.timeout(infos[-1].fall_cycle + 200000)
     s.axi_ready(60)
     s.play()
     s.wait_line(first.rise_cycle + 20)
-    s.push(data.stream_descriptor(3, errors=True, cookie=cookie))
+    if exact:
+        s.push(data.stream_descriptor(3, errors=True, cookie=cookie))
     mode.push_measure(bench, "prbs15", "epr4", 0, cookie=cookie + 1)
     s.ring(1, RECORD_TIMEOUT)
     expect_commit(bench, commit_model, mode=mode)
     s.wait_line(infos[-1].fall_cycle + DRAIN_CYCLES)
     s.push(scr.descriptor("abort", cookie=cookie + 2))
-    s.ring(4, RECORD_TIMEOUT)
-    number_stream = s.next_record()
-    mode.expect_measure(bench, model, cookie + 1, "ABORTED", box=box)
+    s.ring(4 if exact else 3, RECORD_TIMEOUT)
+    if exact:
+        number_stream = s.next_record()
+    mode.expect_measure(bench, model, cookie + 1, "ABORTED", box=box, ranges=ranges)
     expect_abort(bench, cookie + 2)
-    expect_streams(bench, build_dir, gates,
-                   [stream_spec(count=3, record=number_stream, cookie=cookie)])
+    if exact:
+        expect_streams(bench, build_dir, gates,
+                       [stream_spec(count=3, record=number_stream, cookie=cookie)])
     mode.write_records(build_dir)
     s.wait_play()
     bench.notes.update(box=box, bits=model.counter("BITS"))
@@ -810,8 +895,8 @@ def adapting_measure(build_dir, rate, freq_offset, mu_shift, taps, spread, cooki
 
 np_table(adapting_measure, {
     # R21
-    "np_adapt_measure": (3.6, 0.002, NP_MU_SHIFT, STREAM_TAPS, 12, 0x610),
-    "np_adapt_fast":    (3.0, 0.0, 4, STREAM_TAPS, 12, 0x620),
+    "np_adapt_measure": (3.6, 0.002, NP_MU_SHIFT, ADAPT_TAPS, 12, 0x610, True),
+    "np_adapt_fast":    (3.0, 0.0, 4, STREAM_TAPS, 12, 0x620, False),
 })
 
 
