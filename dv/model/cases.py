@@ -218,6 +218,7 @@ def single_measure(pattern="prbs7", target="epr4", adapt=True, rate=3.0, pw50=2.
     s.rd("STATUS", 0, 0x1)
     for index in range(checker.COUNTERS):
         s.livecnt(number, index)
+    s.livecnt(number, scr.PRED_ERR)
     bench.notes.update(bits=bits, checked_per_gate=per_gate, energy=model.counter("ENERGY"))
     return bench
 

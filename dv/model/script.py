@@ -172,6 +172,9 @@ class Script:
     def cnt(self, number, index, value):
         self.add("cnt", hex_word(number), hex_word(index), hex_word(value, 48))
 
+    def cnteq(self, number, index, other):
+        self.add("cnteq", hex_word(number), hex_word(index), hex_word(other))
+
     def cntrange(self, number, index, low, high):
         self.add("cntrange", hex_word(number), hex_word(index), hex_word(low, 48),
                  hex_word(high, 48))
