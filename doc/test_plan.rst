@@ -275,14 +275,18 @@ np_exact_ends_*              either end of their range, every streamed bit equal
                              model's decisions on the gate's captured y
 np_taps_ends                 Quiet NP measures with taps at the ends of their range, exact
                              counters, mode and taps in the record
-np_gate_drop                 NP gates with adapting taps that end with 1 to 7 samples in the
-                             last block and at other places in the last window, every bit
-                             streamed
+np_gate_drop                 NP gates that end with 1 to 7 samples in the last block and at
+                             other places in the last window, every bit streamed
 np_erased_region,            An erased region and a burst that forces relock in NP gates,
 np_relock_burst              with counters bounded over the erasure and exact otherwise
-np_adapt_measure,            NP measures with adapting taps at np_mu_shift 8 and 4, their
-np_adapt_fast                gates streamed bit for bit, taps and PRED_ERR in the record
-                             held to the model's range
+np_adapt_measure             An NP measure with adapting taps over three gates 64 cycles apart,
+                             exact counters and stream, because every tap pair in a box around
+                             the model's trajectory decides the gates as written, with the
+                             taps of the record held to that box and PRED_ERR to the bound
+                             from MSE
+np_adapt_fast                The same at np_mu_shift 4, where the taps reach pairs that decide
+                             some bits wrongly: ERRORS, events, CHECKED and lock losses
+                             bounded from the model's own trajectory
 ============================ ===================================================================
 
 Proofs

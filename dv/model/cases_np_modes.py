@@ -644,10 +644,10 @@ def np_taps_ends(build_dir):
     Every pair is committed for its own measure, which owns one gate and
     ends DONE three quarters into its checked bits. A stream of the same gates checks the
     bits. The counters, the mode and the taps in the record are exact, and
-    PRED_ERR is bounded by MSE. Both taps at -2.0 are left out, because the
-    model's own detector decides noiseless EPR4 wrongly with them (the
-    whitened target's tail outweighs its head), so that pair has no exact
-    bits to expect.
+    PRED_ERR is bounded by MSE. Both taps at -2.0 are left out here, because
+    the model's own detector decides noiseless EPR4 wrongly with them, so
+    that pair has no written bits to expect. np_exact_ends_low_low judges it
+    from the captured y instead.
     """
     mode = Detector(*TAP_ENDS[0])
     bench = data_bench(3.0)
