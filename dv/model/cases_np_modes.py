@@ -466,9 +466,11 @@ def check_exact(gen_dir, run_dir):
                     again = npml.npml_detect(np.asarray(moved, dtype=np.int64), levels, *taps,
                                              exact=True)
                     others[shift] = int(np.sum(again != bits))
+            plain = npml.npml_detect(np.asarray(y, dtype=np.int64), levels, 0.0, 0.0, exact=True)
             errors.append(f"gate {k} (mode {det_mode}, taps {p1} {p2}): {len(wrong)} of {count} "
                           f"bits differ from the model's decisions on the captured y, first at "
-                          f"bit {wrong[0]} (with y moved by a block: {others})")
+                          f"bit {wrong[0]} (with y moved by a block: {others}, from its ML "
+                          f"decisions: {int(np.sum(plain != bits))})")
         print(f"check: gate {k} mode {det_mode} taps {p1} {p2}: {count} bits, "
               f"{len(wrong)} differ")
         start += 8 * (count // 8 + 1)
