@@ -266,6 +266,7 @@ def np_ber_case(build_dir, np_bits, ml_bits=0, ber_check=True):
             s.ber(number, model.counter("ERRORS"), int(round(100 * BER_RATIO)))
         s.dump_record(number, f"record_{mode}.dump")
     s.wait_play()
+    s.livecnt(len(measures) - 1, scr.PRED_ERR)
 
     np_errors, np_count = np_ber(media.results, *media.model_taps)
     ml_errors, ml_count = ml_ber(media.results)
@@ -355,6 +356,7 @@ def np_predictor_case(build_dir, bits, adapt, mu_shift=10):
                                   taps_mask=0 if adapt else scr.WORD_MASK)
     s.dump_record(number, "record_np.dump")
     s.wait_play()
+    s.livecnt(number, scr.PRED_ERR)
 
     errors = np.concatenate([instance_errors(bench, media.stimulus, info, media.fe_gain,
                                              media.codes) for info in media.infos])
