@@ -259,6 +259,34 @@ np_taps_adapt                NP measure of 2 * 10^5 bits with the predictor adap
 np_pred_gain                 NP measure of 10^5 bits with fixed taps. MSE over PRED_ERR from the
                              record within 0.3 dB of the model's prediction gain for the same
                              taps and rule
+np_measure_basic             A measure over three NP gates with fixed taps, DONE in the third,
+                             with the mode and taps of the record exact and PRED_ERR held to a
+                             bound from MSE (the short NP case of the gate-level run)
+np_stream_gates_*,           The streams of stream_gates_* and stream_long_* with every gate
+np_stream_long_*             in NP mode through DEFAULTS, at 3.6 Gb/s +0.2 % and 1.92 Gb/s
+                             -0.2 %, and the model's decisions confirmed on its own y
+np_mode_alternate_ml,        ML and NP gates alternating 64 cycles apart, with measures of one
+np_mode_alternate_np,        mode on every other gate and DEFAULTS of the other mode between
+np_mode_mixed                them (or measures of both modes), a stream across every gate
+np_mode_exact                The same with noise, every streamed bit equal to the model's
+                             decisions in the gate's own mode on the gate's captured y
+np_exact_mild,               Noisy NP gates with taps (0.31, -0.19) and with both taps at
+np_exact_ends_*              either end of their range, every streamed bit equal to the
+                             model's decisions on the gate's captured y
+np_taps_ends                 Quiet NP measures with taps at the ends of their range, exact
+                             counters, mode and taps in the record
+np_gate_drop                 NP gates that end with 1 to 7 samples in the last block and at
+                             other places in the last window, every bit streamed
+np_erased_region,            An erased region and a burst that forces relock in NP gates,
+np_relock_burst              with counters bounded over the erasure and exact otherwise
+np_adapt_measure             An NP measure with adapting taps over three gates 64 cycles apart,
+                             exact counters and stream, because every tap pair in a box around
+                             the model's trajectory decides the gates as written, with the
+                             taps of the record held to that box and PRED_ERR to the bound
+                             from MSE
+np_adapt_fast                The same at np_mu_shift 4, where the taps reach pairs that decide
+                             some bits wrongly: ERRORS, events, CHECKED and lock losses
+                             bounded from the model's own trajectory
 ============================ ===================================================================
 
 Proofs
