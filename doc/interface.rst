@@ -152,7 +152,7 @@ Offset   Name             Access Reset           Description
 0x114    TR_STEP          RW     0x20000000      NCO step
 0x118    TR_GAIN          RW     0x10060E06      Loop gains
 0x11C    TR_ACQ           RW     0x00010100      Acquisition length, zero-phase start enable
-0x120    TR_FIT           RW     0x01000008      Zero-phase start fit span
+0x120    TR_FIT           RW     0x00F00008      Zero-phase start fit span
 0x124    TR_OFFSET        RW     0               Offset stream phase
 0x128    TR_GEAR          RW     0x00000400      End of the low-SNR gear
 0x130    EQ_TAP0..9       RW     see below       Equalizer taps, one a word
@@ -1018,18 +1018,18 @@ with N = fit_len / 16 rounded down and at most 32. Each window gives the
 phase of the preamble tone, to which the correction in force is added back,
 weighted by the count of the window's T-samples that each correction moved.
 After each window from the third on, the unit moves the NCO phase to the
-line's value and sets the NCO step to its slope, clamped to +-0.2 % of
-nco_step. A correction that would place a T-instant before the start of its
+line's value and sets the NCO step to its slope, clamped to 2^-9 + 2^-12
+(0.22 %) of nco_step, the integrator's own limit. A correction that would place a T-instant before the start of its
 cycle is applied one T later, so the gate skips one T-instant. A window whose
 tone is too weak for a phase (an erased preamble) enters no sum and is
 followed by no correction, so a gate without three usable windows keeps the
 free-running phase. The loop filter runs from the cycle after the last
 window's correction, with acquisition gains up to T-sample acq_len. A
 correction moves the T-samples from at most 10 cycles after the cycle that
-holds its window's last T-sample. A gate that ends inside the fit ends it,
+holds its window's last T-sample, later only by cycles without samples. A gate that ends inside the fit ends it,
 and nothing of the fit carries into the next gate.
 
-The corrections may add or skip T-instants, so the number of T-samples up to
+The corrections may skip T-instants, so the number of T-samples up to
 the last window can differ from the bit cells they cover. After the last
 correction the timing unit never drops or repeats a T-sample. For a preamble
 of 300 bits from gate start, the Sample Path Arithmetic document gives the

@@ -93,8 +93,12 @@ Horner, stage 2   Q13.2, 16 bits          Truncated
 Horner, stage 3   Integer, tsamp_t        Rounded, saturated
 MM lane product   23 bits                 y * yhat, two a lane
 Phase error probe lane sum / 256          Saturated to 16 bits
-ZPS error         Q0.16 of T              Wraps to -0.5 .. 0.5 T
-ZPS frequency nu  Q0.32 of T per T-sample Clamped to 2^-8
+Fit tone sums     18 bits signed          Exact
+Fit phase e, d    Q0.16 of T              Wrap to -0.5 .. 0.5 T
+Fit phase phi     Q4.16 of T              Unwrapped
+Fit sums S0, S1   Q9.16, Q14.16 of T      Exact
+Fit correction    Q6.28 samples           Added to P once
+Fit slope b       Q0.32 of T per T-sample Clipped to 0.22 %
 ================= ======================= ================================
 
 NCO
@@ -109,6 +113,11 @@ block, at most eight, and the next phase is the first candidate at or above
 8.0, less 8.0. The step is clamped to 1.0 .. 3.0 samples, so nine candidates
 always reach 8.0 while the magnitude of D stays below T / 2. A gate starts with P = 0, so the
 first T-instant is the gate's first sample.
+
+A correction of the zero-phase start that would leave P + D below zero is
+applied as D plus the step, so the candidate before the block start is
+dropped instead of clamped (see Zero-Phase Start). The loop's own
+corrections keep the clamp.
 
 In a cycle without samples the NCO adds D to the held phase P instead of
 dropping it, so every correction reaches the next block. P may then be
@@ -344,161 +353,216 @@ above twelve cycles.
 Zero-Phase Start
 ----------------
 
-Over each window the unit sums the T-samples into I (indices 0 and 2 of each
-group of four, the second negated) and Q (indices 1 and 3). The phasor is
-folded into the first quadrant as (x, y), and the sampling error in T is
-atan((x - y) / (x + y)) / (pi / 2), positive for late T-instants.
+The zero-phase start fits a line of the free-running phase against the
+T-sample index over the preamble and corrects the NCO after every window, so
+that the phase in force at each T-sample comes from every window that ended
+at least ten cycles before it. It runs in every gate with zps_enable set,
+from the gate start, while the loop filter is held off.
 
-This error is zero at the PR4 sampling phase, where the T-instants lie
-between the transitions and the preamble reads +-A / sqrt(2) in pairs.
-Targets whose transition response is centred on a T-sample, such as EPR4
-with 1, 2, 1, need the T-instants on the transitions, where the preamble
-reads 0, +A, 0, -A. The error is therefore taken against a goal of 0 or
-0.5 T that the unit derives from the gate's target taps at gate start. The
-preamble 1100 through the target gives the phasor I = g0 - g1 - g2 + g3,
-Q = g0 + g1 - g2 - g3. When the smaller of its magnitudes is at least 53 /
-128 (tan 22.5 degrees) of the larger, the phasor lies nearer the PR4 phase
-of 45 degrees and the goal is 0. Otherwise the goal is 0.5 T, applied by
-inverting the top bit of the 16-bit error. PR4 gives the goal 0, and EPR4
-and the custom target 32, 96, -96, -32 give 0.5 T. The rule needs no
-divider. For these three targets it agrees with the transition centre rule,
-goal = c - 0.5 T with c = sum(j * abs(h_j)) / sum(abs(h_j)) and h_j = g0 + ... + gj.
-An asymmetric custom target gets the nearer of 0 and 0.5 T, and an all-zero
-target gets 0. A
-256-entry reciprocal table and a multiply form the ratio, and a 257-entry
-table gives the phase in five cycles.
+Windows and Tone Sums
+~~~~~~~~~~~~~~~~~~~~~
 
-The 2T preamble is not a pure tone. Its third harmonic aliases onto the
-fundamental at T-spaced sampling and bends the measured phase by up to
-0.026 T at PW50/T = 2. A second table holds that bias against the measured
-phase, and a share of it in quarters is removed. The share follows nco_step,
-because the Farrow passes the harmonic only in part near the ADC Nyquist
-frequency. The script finds the share with the smallest worst error for each
-T from the top rate to 3 samples, on the preamble interpolated with the
-generated sub-filters, and writes the steps from which each quarter applies.
-The table below lists them.
-
-================ ============ ========================================
-Share removed    From T       Worst preamble phase error of the share
-================ ============ ========================================
-0                1.07         0.005 T
-1/4              1.41         0.012 T at T = 1.50
-1/2              1.51         0.009 T at T = 1.51
-3/4              1.61         0.004 T
-4/4              1.74         0.005 T
-================ ============ ========================================
-
-At T = 1.50 exactly (2.56 Gb/s) the mu of the T-instants repeats every two
-T-samples, so the interpolation error of the harmonic does not average out,
-which leaves 0.012 T. The previous design removed the whole bias from
-T = 1.5 on and none below, which with the present sub-filters leaves up to
-0.025 T at 2.56 Gb/s.
-
-The NCO runs on its step through both windows, which give e1 and e2. With
-both windows on a free-running NCO the two sampling phases differ only by the
-drift, so the harmonic bias of the two windows nearly drops out of the
-drift. Loading e1 between the windows let the bias of two unrelated phases
-enter the drift in full, and over the extrapolation to 300 T a bias
-difference of 0.02 T became 0.04 T.
-
-The zero-phase start computes the following, with T the period, P the
-period taken to 2^-10 samples and wrap() the wrap to +-0.5 T.
+The T-samples from T-sample fit_start of the gate on are cut into
+consecutive windows of 16, and the fit takes N = min(fit_len / 16, 32) of
+them, fit_len / 16 rounded down. Window w holds T-samples fit_start + 16 w to
+fit_start + 16 w + 15 (the T-sample index counts the T-samples that the unit
+has emitted in the gate, from 0). Each window sums its T-samples y(x) at the
+interpolator output into the 1/(4T) tone sums
 
 .. code-block:: text
 
-   nu  = clip(wrap(e2 - e1) / zps_spacing, 2^-8)       drift, T per T-sample
-   r   = n1 / zps_spacing                               n1 predicted at the window's end
-   w   = (e2 - e1) - wrap(e2 - e1)                      -1, 0 or 1
-   p1  = (1 + r) e2 - r e1 - r w                        early phase, T
-   k1  = round(p1)
-   D1  = -((1 + r) e2 P - r e1 P - r w P - k1 P)        early move of D, samples
-   I   = -nu * nco_step                                 preload of the integrator
-   x   = nu n + e2 - (p1 - k1)                          exact phase, T
-   k   = round(x)
-   D2  = -(nu nco_step n + e2 P + D1 - k P)             exact move of D, samples
+   q(x) = (x - fit_start + k(x)) mod 4
+   I    = sum of y(x) with q(x) = 0   less the sum of y(x) with q(x) = 2
+   Q    = sum of y(x) with q(x) = 1   less the sum of y(x) with q(x) = 3
 
-Here n counts T-samples from the centre of the second window to the cycle in
-which the new step takes effect, three blocks after the preload, and n1 to
-the middle of the blocks that only the early load corrects. Both counts are
-predicted from the NCO index and the mean size of the last four blocks with
-samples. The term r w removes the r turns that a wrap of e2 - e1 would put
-into the early phase. Without it, such gates loaded an early phase up to
-0.45 T off, which the exact load then corrected, and the T-samples between
-the two loads carried the error. A single block's size alternates at most rates (7 and 8 T-samples
-at 3.6 Gb/s), and the size of the last block put up to half a T-sample a
-block into the count. D1 moves the T-instants by at most T / 2, and
-D1 + D2 equals the single exact load -(e2 + nu n) T less whole turns of P.
+where k(x) is the number of T-instants that the fit has skipped up to and
+including the block of T-sample x (see Corrections). The sums are exact, 18
+bits signed. They cancel a DC offset, and a gain change only scales them, so
+the fit can start with the first T-samples of the gate.
 
-The new step takes effect a fixed number of cycles after the preload, and a
-cycle without samples holds the NCO index. The count n therefore takes as
-many blocks as there are valid flags in the four sub-filter stages ahead of
-the NCO, registered one cycle before n is formed, and not a fixed four.
-With a fixed count, a cycle without samples among those four put a whole
-block too many into n, which at 0.2 % offset left up to 12 T-samples of
-drift in the exact load (see Residual Phase Sweep). The
-count n1 of the early load still takes every predicted block as a whole
-block, because the exact load corrects the early phase before the first
-checked group.
+Phase of a Window
+~~~~~~~~~~~~~~~~~
 
-Every product is formed in two registered stages, the Booth rows and a
-carry-save tree in the first and a prefix adder in the second, and a state
-machine names the cycle in which each result is used. The drift and the
-preload both multiply the difference e2 - e1, the preload by recip * nco_step
-formed at the gate start, so the preload does not wait for nu. Both products
-take e2 as it leaves the angle stage. The products of -e1 with recip and
-with recip * nco_step are formed while the second window is summed and
-enter as the addend, together with the term of a wrap of e2 - e1, so the
-sums equal the products of the wrapped difference modulo their width. The exact
-load is formed twice, x in T for its whole turns k and D2 in samples, so no
-multiply follows the wrap. The drift term of D2 is the preload times n,
-because the step equals the period while the loop is off. The products of
-r, 1 + r and -r e1 with P run while the second angle is computed, from the
-cycle in which the window's roles flag its last T-sample. The table gives the
-cycle of each step, counted from the cycle in which e2 leaves the angle
-stage, and the cycles it costs against the previous design.
+The phasor (I, Q) is rotated by a multiple of 90 degrees into the first
+quadrant as (x, y): (I, Q), (Q, -I), (-I, -Q) or (-Q, I) for the quadrants
+of I >= 0 and Q >= 0, I < 0 and Q >= 0, both negative, and I >= 0 and Q < 0.
+The negations are taken as one's complements (-v is written ~v = -v - 1).
+With a = max(x, y) and b = min(x, y), a window is usable when a >= 128. A
+window with a below 128 (an erased or missing preamble) enters no sum and is
+followed by no correction.
 
-===== ================================================= ===========
-Cycle Step                                              Added
-===== ================================================= ===========
-0     e2, early, drift and preload products             0
-      in carry-save form
-1     early, drift and preload products summed          0
-2     early move D1, shift by the spacing's leading     1
-      zeros, n predicted
-3     preload I, x and D2 in carry-save form            0
-4     x and D2 summed                                   0
-5     exact move D2                                     0
-===== ================================================= ===========
+a and b are shifted left together until a has its top bit at bit 17. The
+arctangent table is indexed by bits 16 to 12 of the shifted a (ia, 5 bits)
+and bits 17 to 11 of the shifted b (ib, 7 bits), 4,096 entries. An entry
+holds, for the cell centre a_c = (2^17 + (ia + 0.5) 2^12) / 2^18 and
+b_c = min((ib + 0.5) 2^11 / 2^18, a_c),
 
-One cycle carries 7.5 T-samples at 3.6 Gb/s and 4 at 1.92 Gb/s, so the
-early load lands one block later than before, and the exact load lands
-where it did. The preload and the T-sample of n move with the exact load,
-so nu, the preload, e2 P + D1 and the addend of x are the same bit for bit
-as those of the design with the exact load in cycle 6, and n is one block
-shorter. The first checked group starts 276
-T-samples after the gate start (300 bits after the first preamble bit). The
-table gives the first T-sample that each load moves in the gates of
-timing_loop without cycles without samples, and the T-samples of the first
-checked group that still lie before the exact load.
+.. code-block:: text
 
-============ ============ ============ ==========================
-Rate         Early load   Exact load   Group T-samples before it
-============ ============ ============ ==========================
-1.92 Gb/s    200          212 to 213   0
-3.6 Gb/s     248          270 to 271   0
-============ ============ ============ ==========================
+   m    = round(2^16 (0.5 - atan(b_c / a_c) / (pi / 2)))     magnitude, Q0.16 of T
+   bias = round(2^16 h(m / 2^16))                            harmonic bias, Q0.16
 
-The early load is skipped, and the exact load applies the whole phase, when
-e1 is not known by the first stage of the -r e1 product, when r reaches 8,
-or when the early phase reaches 2.5 T in magnitude. The loop ignores the
-errors already in flight for twelve cycles after each load and then runs.
-zps_spacing must be at least zps_len, and zps_spacing times the largest
-frequency offset must stay below 0.5 T.
+where h is the bias of the preamble's third harmonic against the magnitude
+of the measured phase, the corrected less the plain phase of the harmonic
+bias table of the previous sections. With s the quarters of bias removed
+for the gate's nco_step (the table of shares above), the sampling error of
+the window, positive for late T-instants, is
+
+.. code-block:: text
+
+   e(w) = (x < y ? -1 : 1) (m + floor(bias s / 4))  xor  goal,   Q0.16 of T
+
+where the goal of 0.5 T inverts bit 15, as before. The result wraps to
+-0.5 .. 0.5 T.
+
+Free-Running Phase
+~~~~~~~~~~~~~~~~~~
+
+The correction in force at T-sample x is c(x) = x - t(x) / nco_step in T,
+where t(x) is the T-instant of x in input samples from the gate's first
+sample, as the NCO placed it after every clamp and skip. It holds every
+phase correction and skip that the NCO applied before x and the phase that
+the integrator's step has added since the fit loaded it. It is zero until
+the first correction. The unit forms it from the NCO's phase, the count of
+blocks and the T-sample index, so it records what the NCO applied and not
+what the fit asked for. Within a block the instants advance by the step of
+the NCO's multiples, so c(x) falls by (step - nco_step) / nco_step per
+T-sample across the block.
+
+The usable windows are numbered j = 0, 1, 2 and so on in their order. The
+add-back of window j is the mean of c(x) over its 16 T-samples, which weights
+each correction by the number of the window's T-samples it moved. The
+free-running phase is
+
+.. code-block:: text
+
+   cbar(j) = (1/16) sum of c(x) over the window's T-samples
+   d(j)    = wrap(e(j) + cbar(j) - phi(j-1))        wrap to -0.5 .. 0.5 T
+   phi(j)  = phi(j-1) + d(j),   phi(-1) = 0
+
+so phi(j) is unwrapped against the previous usable window. phi(j) is the
+phase of the centre of the window, between its T-samples 7 and 8, and the
+line takes the usable windows as 16 T-samples apart. c(x) is formed with
+1/nco_step taken from the 256-entry reciprocal table (17 bits), so phi(j)
+may differ from an exact model by that table's error times c(x), below
+0.001 T for c(x) within 1 T.
+
+Line
+~~~~
+
+After usable window j, with n = j + 1 usable windows, the sums are
+
+.. code-block:: text
+
+   S0 = sum of phi(i),        i = 0 .. j
+   S1 = sum of i * phi(i),    i = 0 .. j
+
+and the least-squares line through (i, phi(i)) gives its value at a
+distance r T-samples past the centre of window j and its slope per T-sample
+as combinations of S0 and S1 with per-n constants:
+
+.. code-block:: text
+
+   Sj  = n (n - 1) / 2,  D = n^2 (n^2 - 1) / 12,  u = (n - 1) / 2 + r / 16
+   v   = A S0 + B S1,    A = 1/n - u Sj / D,     B = u n / D
+   b   = C S0 + E S1,    C = -Sj / (16 D),       E = n / (16 D)
+
+The table holds A and B split as A0 + A1 r and B0 + B1 r for n = 3 to 32,
+with C and E, as generated constants. v is in T and b in T per T-sample.
+
+The value is taken at the first T-sample of the block that the correction
+will move. That T-sample is predicted as x_r + 48 / nco_step, where x_r is
+the first T-sample of the NCO's block in the cycle that holds window j's
+last T-sample (cycle 0 below) and 48 / nco_step is the number of T-samples
+of the six blocks from that cycle up to the correction's cycle. The
+distance is r = x_r + 48 / nco_step - (fit_start + 16 w + 7.5), with w the
+window's own position, and 48 / nco_step is taken as 48 times the
+reciprocal of the table.
+
+Corrections
+~~~~~~~~~~~
+
+After every usable window from the third (n >= 3), the correction and the
+step are
+
+.. code-block:: text
+
+   c_f  = c(x_r) + b_f * 48 / nco_step + corrections issued after cycle 0
+   dc   = wrap(v - c_f)                             T, -0.5 .. 0.5
+   Dp   = -dc * nco_step                            move of P, samples
+   b_f' = clip(b, +-(2^-9 + 2^-12))                 slope in force
+   integrator = -b_f' * nco_step
+
+c_f is the correction in force at the predicted T-sample: c(x_r) as
+recorded, carried by the slope in force b_f (the last slope loaded, 0
+before the first) and increased by the corrections of earlier windows
+that were computed but had not reached the NCO's block of cycle 0. Dp is
+added to P in the first cycle with samples from cycle 6 on. P is never left
+negative: when P + Dp < 0 in that cycle, the NCO applies Dp + T (T the step
+of its multiples), which skips one preamble T-instant. The skipped instant
+is not emitted, the T-sample index counts only emitted T-samples, and the
+tone index q of the later T-samples advances by one (k(x) above). The slope
+is clipped at the integrator's own limit, 2^-9 + 2^-12 of nco_step
+(0.22 %), and replaces the integrator. Because c(x) is read back from the
+NCO, a correction that the NCO applied in another form, or a clipped slope,
+enters every later phi(j) as applied, and the line is not bent by it.
+
+A correction takes effect at a cycle boundary, which splits most windows
+at 3.6 Gb/s, and the count weighting of cbar(j) holds the phase of the
+split window exact. Corrections of two windows can be in flight at once at
+3.6 Gb/s, and a correction whose cycle has no samples waits for the next
+cycle with samples, adding to a correction that reaches the same cycle.
+
+With fewer than three usable windows no correction is made, and the
+T-instants keep the free-running phase. A gate that ends inside the fit ends
+it, and nothing of the fit carries into the next gate.
+
+Start of the Loop
+~~~~~~~~~~~~~~~~~
+
+The fit ends with the correction of its last usable window, or after its
+last window when it made none. The loop filter's proportional and integral
+paths run from the next cycle, the integrator holding the last slope, with
+acquisition gains up to T-sample acq_len and tracking gains after it. The
+loop does not blank the errors in flight, because the last corrections are
+of the order of the fit's noise.
+
+Span
+~~~~
+
+The span is counted from the cycle in which a window's last T-sample leaves
+the unit (cycle 0) to the cycle in which the first T-sample that its
+correction moves leaves the unit. It is 10 cycles, plus the cycles without
+samples that delay the first block after cycle 6. The table gives the
+stages.
+
+===== ==========================================================
+Cycle Step
+===== ==========================================================
+0     Last T-sample of the window, tone sums complete
+1     Quadrant fold, ordering, normalization, table index
+2     Arctangent table: magnitude and bias
+3     e(j) and d(j), products of the sums through window j - 1
+4     Correction dc and slope b with the products of d(j)
+5     Move Dp in samples, slope clip
+6     Dp in the NCO's correction register, candidates
+7     Horner stage 1
+8     Horner stage 2
+9     Horner stage 3
+10    First moved T-sample leaves the unit
+===== ==========================================================
+
+The step follows the correction by three cycles: the integrator is loaded
+in cycle 7, the period in cycle 8 and the NCO's multiples in cycle 9. The
+line's value and slope do not wait for phi(j). v and b are linear in the
+sums, so the unit forms their parts from S0, S1 and phi(j - 1) in cycle 3
+and adds the products of d(j) in cycle 4, which gives the same line as
+the sums through window j.
 
 Register Values
 ===============
 
-The design was tuned with the reset values, which the unit test uses. The
+The design was tuned with the reset values, which the unit tests use. The
 table lists them.
 
 ============ ============ ==============================================
@@ -506,51 +570,27 @@ Register     Value        Fields
 ============ ============ ==============================================
 TR_GAIN      0x10060E06   kp_acq 6, ki_acq 14, kp_trk 6, ki_trk 16
 TR_ACQ       0x00010100   acq_len 256, zps_enable 1
-TR_ZPS       0x06030008   zps_start 8, zps_len 48, zps_spacing 96
+TR_FIT       0x00F00008   fit_start 8, fit_len 240
 TR_GEAR      0x00000400   gear_end 1024
 ============ ============ ==============================================
 
-The windows end at T-sample 152, and the loads land where the zero-phase
-start section gives. Later or longer windows would move the exact load
-further into the first checked group at 3.6 Gb/s.
+A window must lie on the preamble tone. The readback of a T-sample depends
+on bits up to three cells away, so the last window should end at least
+eight T-samples before the sync mark. The reset values end the fit at
+T-sample 248, which serves every preamble of 256 bits or more after the gate
+start, the layout of the top-level tests. For a preamble of 300 bits from
+the gate start the fit can run to T-sample 280, and the table gives the
+values. They are the same at every rate, because the windows are counted in
+T-samples. The span of ten cycles is 40 T-samples at 1.92 Gb/s and 75 at
+3.6 Gb/s, so the last correction lands near T-sample 320 and 355.
 
-A gate whose preamble holds 256 bits after the gate start reaches its sync
-mark at T-sample 256. With the exact load alone, the first bits of the mark
-were decided at the free-running phase of the windows at 3.6 Gb/s, and the
-top-level tests average_prbs11 and gate_lengths lost marks. The early load
-lands 15 T-samples before the mark, and both tests pass in both simulators.
-Three versions that moved the single load two cycles earlier, to T-sample
-256, were also tried, and the table lists what they gave.
-
-================================ ===========================================
-Version                          Result
-================================ ===========================================
-Drift and load arithmetic made   average_prbs11 and gate_lengths (seed 1)
-combinational, not for 480 MHz   pass, 2.56 Gb/s gate of seed 3 at 0.044 T
-n / zps_spacing formed while     timing_loop passes, timing_phase_sweep
-the second angle is computed     fails at 0.044 T (3.6 Gb/s gate with
-                                 cycles without samples), synthesis +23.4 ps
-The same, with the T-samples     timing_loop passes, timing_phase_sweep
-emitted meanwhile counted        fails at 0.037 T (2.56 Gb/s gate with
-                                 cycles without samples), synthesis -25.8 ps
-                                 on the sub-filter tap products
-================================ ===========================================
-
-In the second version n is predicted over seven blocks instead of five, and
-a cycle without samples among them costs nu times a block. None of these
-versions was kept, because each failed a test that passed. The early load
-leaves the exact load and its count n as they were, so the phase after the
-zero-phase start does not depend on the prediction of n1. On the 54 gates of
-timing_loop and timing_phase_sweep, 26 residual maxima stayed the same to
-0.0001 T, and the others moved by at most 0.0033 T, 17 up and 11 down. No
-gate crossed 0.03 T. The moves were not traced to their cause.
-
-The tracking gains hold a residual frequency error of the zero-phase start
-for about 100 T before the integrator takes it over. With the sampling phase
-set per target, kp_trk 6 in place of 7 keeps the jitter at 1.92 Gb/s within
-the limit. Longer acquisition (acq_len 512 or 768) changed no residual of
-the unit test by more than 0.002 T, and ki_acq 13 or kp_acq 5 made them
-worse, so acq_len stays at 256.
+============ ========== ======== ===================
+Rate         fit_start  fit_len  TR_FIT
+============ ========== ======== ===================
+1.92 Gb/s    8          272      0x01100008
+2.7 Gb/s     8          272      0x01100008
+3.6 Gb/s     8          272      0x01100008
+============ ========== ======== ===================
 
 Measured Figures
 ================
