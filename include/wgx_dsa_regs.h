@@ -27,7 +27,7 @@
 #define WGX_TR_STEP                 0x114u
 #define WGX_TR_GAIN                 0x118u
 #define WGX_TR_ACQ                  0x11Cu
-#define WGX_TR_ZPS                  0x120u
+#define WGX_TR_FIT                  0x120u
 #define WGX_TR_OFFSET               0x124u
 #define WGX_TR_GEAR                 0x128u
 #define WGX_EQ_TAP(i)               (0x130u + 4u * (i))
@@ -141,12 +141,10 @@
 #define WGX_TR_ACQ_ZPS_ENABLE_SHIFT        16
 #define WGX_TR_ACQ_ZPS_ENABLE_MASK         0x1u
 
-#define WGX_TR_ZPS_START_SHIFT             0
-#define WGX_TR_ZPS_START_MASK              0xFFFu
-#define WGX_TR_ZPS_LEN_SHIFT               12
-#define WGX_TR_ZPS_LEN_MASK                0xFFu
-#define WGX_TR_ZPS_SPACING_SHIFT           20
-#define WGX_TR_ZPS_SPACING_MASK            0xFFFu
+#define WGX_TR_FIT_START_SHIFT             0
+#define WGX_TR_FIT_START_MASK              0xFFFu
+#define WGX_TR_FIT_LEN_SHIFT               16
+#define WGX_TR_FIT_LEN_MASK                0x3FFu
 
 #define WGX_TR_OFFSET_PHASE_SHIFT          0
 #define WGX_TR_OFFSET_PHASE_MASK           0xFFFFu

@@ -47,9 +47,8 @@ module wgx_csr_setup
     s.ki_trk            = 5'd16;
     s.acq_len           = 16'd256;
     s.zps_enable        = 1'b1;
-    s.zps_start         = 12'd8;
-    s.zps_len           = 8'd48;
-    s.zps_spacing       = 12'd96;
+    s.fit_start         = 12'd8;
+    s.fit_len           = 10'd240;
     s.gear_end          = 16'd1024;
     s.eq_taps[4]        = tap_t'(256);
     s.main_tap          = 4'd4;
@@ -107,9 +106,8 @@ module wgx_csr_setup
         d[16]   = s.zps_enable;
       end
       8'h20: begin
-        d[11:0]  = s.zps_start;
-        d[19:12] = s.zps_len;
-        d[31:20] = s.zps_spacing;
+        d[11:0]  = s.fit_start;
+        d[25:16] = s.fit_len;
       end
       8'h24: begin
         d[15:0]  = s.phase_offset;
@@ -216,9 +214,8 @@ module wgx_csr_setup
         n.zps_enable = d[16];
       end
       8'h20: begin
-        n.zps_start   = d[11:0];
-        n.zps_len     = d[19:12];
-        n.zps_spacing = d[31:20];
+        n.fit_start = d[11:0];
+        n.fit_len   = d[25:16];
       end
       8'h24: begin
         n.phase_offset   = d[15:0];
