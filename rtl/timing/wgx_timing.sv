@@ -33,8 +33,6 @@ module wgx_timing
   localparam int HORNER_LAT = 3;
   localparam int SUB_LAT = 4;
   localparam int OFFS_DROP = 14;
-  localparam int BLANK = 12;
-  localparam int BLANK_W = 4;
 
   // Periods of at least sqrt(2) samples double the proportional gain and
   // quadruple the integral gain. This holds the loop bandwidth per T-sample,
@@ -107,9 +105,8 @@ module wgx_timing
   logic        [         4:0] kp_trk_r;
   logic        [         4:0] ki_trk_r;
   logic        [        15:0] acq_len_r;
-  logic        [        11:0] zps_start_r;
-  logic        [         7:0] zps_len_r;
-  logic        [        11:0] zps_spacing_r;
+  logic        [        11:0] fit_start_r;
+  logic        [         9:0] fit_len_r;
   logic                       zps_enable_r;
   logic                       average_r;
   logic        [         1:0] quarter_r;
@@ -125,9 +122,8 @@ module wgx_timing
       kp_trk_r       <= '0;
       ki_trk_r       <= '0;
       acq_len_r      <= '0;
-      zps_start_r    <= '0;
-      zps_len_r      <= '0;
-      zps_spacing_r  <= '0;
+      fit_start_r    <= '0;
+      fit_len_r      <= '0;
       zps_enable_r   <= 1'b0;
       average_r      <= 1'b0;
       quarter_r      <= '0;
@@ -141,9 +137,8 @@ module wgx_timing
       kp_trk_r       <= i_ctx.setup.kp_trk;
       ki_trk_r       <= i_ctx.setup.ki_trk;
       acq_len_r      <= i_ctx.setup.acq_len;
-      zps_start_r    <= i_ctx.setup.zps_start;
-      zps_len_r      <= i_ctx.setup.zps_len;
-      zps_spacing_r  <= i_ctx.setup.zps_spacing;
+      fit_start_r    <= i_ctx.setup.fit_start;
+      fit_len_r      <= i_ctx.setup.fit_len;
       zps_enable_r   <= i_ctx.setup.zps_enable;
       average_r      <= i_ctx.average;
       quarter_r      <= i_ctx.setup.offset_quarter;
@@ -218,6 +213,7 @@ module wgx_timing
   // -------------------------------------------------------------------------
   logic signed [ STEP_W-1:0]              integ_r;
   logic signed [PHASE_W-1:0]              d_r;
+  logic                                   fit_move_r;
   logic signed [PHASE_W-1:0]              offs_delay_r;
   logic                                   nco_valid;
   logic                                   nco_gate;
@@ -234,6 +230,8 @@ module wgx_timing
   logic signed [PHASE_W-1:0]              nco_phase;
   logic        [ STEP_W-1:0]              nco_period;
   logic                                   nco_open;
+  logic                                   nco_skip;
+  logic signed [PHASE_W+1:0]              nco_multiple;
 
   wgx_timing_nco #(
       .OSEL_W (OSEL_W),
@@ -249,6 +247,7 @@ module wgx_timing
       .i_step      (step_r),
       .i_integrator(integ_r),
       .i_correction(d_r),
+      .i_fit_move  (fit_move_r),
       .i_offset    (offs_delay_r),
       .o_valid     (nco_valid),
       .o_gate      (nco_gate),
@@ -262,7 +261,9 @@ module wgx_timing
       .o_offs_mu   (nco_offs_mu),
       .o_index     (nco_index),
       .o_index_next(nco_index_next),
+      .o_skip      (nco_skip),
       .o_phase     (nco_phase),
+      .o_multiple  (nco_multiple),
       .o_period    (nco_period),
       .o_open      (nco_open)
   );
@@ -421,40 +422,39 @@ module wgx_timing
   // -------------------------------------------------------------------------
   // Zero-phase start
   // -------------------------------------------------------------------------
-  logic                      zps_busy;
-  logic                      zps_load;
-  logic signed [PHASE_W-1:0] zps_load_move;
-  logic                      zps_preload;
-  logic signed [ STEP_W-1:0] zps_preload_late;
+  logic                      fit_busy;
+  logic                      fit_move_load;
+  logic signed [PHASE_W-1:0] fit_move;
+  logic                      fit_slope_load;
+  logic signed [ STEP_W-1:0] fit_slope;
 
-  // The zero-phase start takes the samples unmasked, because its roles
-  // already stop at the lane count.
-  wgx_timing_zps #(
-      .INDEX_W(INDEX_W),
-      .AHEAD_W(SUB_LAT)
-  ) u_zps (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_start       (nco_start),
-      .i_gate        (nco_open),
-      .i_enable      (zps_enable_r),
-      .i_first       (zps_start_r),
-      .i_length      (zps_len_r),
-      .i_spacing     (zps_spacing_r),
-      .i_blk_count   (nco_count),
-      .i_blk_index   (nco_index),
-      .i_sample      (main_sample),
-      .i_nco_index   (nco_index_next),
-      .i_nco_count   (nco_count),
-      .i_fire_ahead  ({tag_valid_r[SUB_LAT-2:0], a_valid_r}),
-      .i_period      (nco_period),
-      .i_step        (step_r),
-      .i_target      (target_r),
-      .o_busy        (zps_busy),
-      .o_load        (zps_load),
-      .o_load_move   (zps_load_move),
-      .o_preload     (zps_preload),
-      .o_preload_late(zps_preload_late)
+  wgx_timing_fit #(
+      .INDEX_W(INDEX_W)
+  ) u_fit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (nco_start),
+      .i_open      (nco_open),
+      .i_enable    (zps_enable_r),
+      .i_first     (fit_start_r),
+      .i_length    (fit_len_r),
+      .i_step      (step_r),
+      .i_target    (target_r),
+      .i_active    (nco_gate),
+      .i_blk_count (nco_count),
+      .i_blk_index (nco_index),
+      .i_blk_skip  (nco_skip),
+      .i_index_next(nco_index_next),
+      .i_phase     (nco_phase),
+      .i_correction(d_r),
+      .i_multiple  (nco_multiple),
+      .i_fire_next (tag_valid_r[SUB_LAT-2]),
+      .i_sample    (main_sample),
+      .o_busy      (fit_busy),
+      .o_move_load (fit_move_load),
+      .o_move      (fit_move),
+      .o_slope_load(fit_slope_load),
+      .o_slope     (fit_slope)
   );
 
   // -------------------------------------------------------------------------
@@ -487,7 +487,6 @@ module wgx_timing
   logic                      acquiring_r;
   logic                      gear_r;
   logic                      rate_shift_r;
-  logic        [BLANK_W-1:0] blank_r;
   logic        [        4:0] kp;
   logic        [        4:0] ki;
   logic        [SHIFT_W-1:0] prop_shift_r;
@@ -519,21 +518,15 @@ module wgx_timing
     integ_floor_r <= -((STEP_W + 2)'(step_r >> 9) + (STEP_W + 2)'(step_r >> 12));
   end
 
-  // Errors already in flight when a zero-phase start load lands describe the
-  // old phase, so the loop ignores them for one loop latency.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) blank_r <= '0;
-    else if (zps_load) blank_r <= BLANK_W'(BLANK);
-    else if (blank_r != '0) blank_r <= blank_r - 1'b1;
-  end
-
-  assign loop_on = nco_open && !zps_busy && blank_r == '0;
+  // The loop runs from the cycle after the fit's last correction. Its
+  // errors in flight then describe a phase within the fit's noise.
+  assign loop_on = nco_open && !fit_busy;
 
   // The gain switch follows the index a cycle late, which keeps the index
   // compare off the shifter paths.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) acquiring_r <= 1'b0;
-    else acquiring_r <= nco_open && (zps_busy || nco_index_next < acq_len_r);
+    else acquiring_r <= nco_open && (fit_busy || nco_index_next < acq_len_r);
   end
 
   assign kp = acquiring_r ? kp_acq_r : kp_trk_r;
@@ -582,7 +575,7 @@ module wgx_timing
 
   always_comb begin
     d_nxt = '0;
-    if (zps_load) d_nxt = zps_load_move;
+    if (fit_move_load) d_nxt = fit_move;
     else if (lane_valid) begin
       if (prop_shifted > WIDE_W'(D_MAX)) d_nxt = D_MAX;
       else if (prop_shifted < -WIDE_W'(D_MAX)) d_nxt = -D_MAX;
@@ -591,8 +584,13 @@ module wgx_timing
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) d_r <= '0;
-    else d_r <= d_nxt;
+    if (!i_rst_n) begin
+      d_r        <= '0;
+      fit_move_r <= 1'b0;
+    end else begin
+      d_r        <= d_nxt;
+      fit_move_r <= fit_move_load;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -633,10 +631,10 @@ module wgx_timing
                        + (STEP_W + 3)'(integ_limit_r);
 
   always_comb begin
-    if (zps_preload) begin
-      if ((STEP_W + 2)'(zps_preload_late) < integ_floor_r) integ_nxt = STEP_W'(integ_limit_r);
-      else if ((STEP_W + 2)'(zps_preload_late) > integ_limit_r) integ_nxt = STEP_W'(integ_floor_r);
-      else integ_nxt = -zps_preload_late;
+    if (fit_slope_load) begin
+      if ((STEP_W + 2)'(fit_slope) < integ_floor_r) integ_nxt = STEP_W'(integ_floor_r);
+      else if ((STEP_W + 2)'(fit_slope) > integ_limit_r) integ_nxt = STEP_W'(integ_limit_r);
+      else integ_nxt = fit_slope;
     end else begin
       if (integ_above > 0) integ_nxt = STEP_W'(integ_limit_r);
       else if (integ_below < 0) integ_nxt = STEP_W'(integ_floor_r);
@@ -646,7 +644,7 @@ module wgx_timing
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || nco_start || !nco_open) integ_r <= '0;
-    else if (zps_preload || integ_step_valid_r) integ_r <= integ_nxt;
+    else if (fit_slope_load || integ_step_valid_r) integ_r <= integ_nxt;
   end
 
   // -------------------------------------------------------------------------
@@ -686,9 +684,7 @@ module wgx_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) nco_start |=> !ted_ready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tv.stop |-> o_tv.count == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tv.start |-> !o_tv.stop);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_r <= D_MAX || zps_load || $past(
-      zps_load
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_r <= D_MAX || fit_move_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     STEP_W'(integ_r < 0 ? -integ_r : integ_r) <= STEP_W'(integ_limit_r));
 

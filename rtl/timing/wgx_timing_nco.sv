@@ -18,6 +18,7 @@ module wgx_timing_nco
     input  logic        [ STEP_W-1:0]              i_step,
     input  logic signed [ STEP_W-1:0]              i_integrator,
     input  logic signed [PHASE_W-1:0]              i_correction,
+    input  logic                                   i_fit_move,
     input  logic signed [PHASE_W-1:0]              i_offset,
     output logic                                   o_valid,
     output logic                                   o_gate,
@@ -31,7 +32,9 @@ module wgx_timing_nco
     output logic        [  LANES-1:0][   MU_W-1:0] o_offs_mu,
     output logic        [INDEX_W-1:0]              o_index,
     output logic        [INDEX_W-1:0]              o_index_next,
+    output logic                                   o_skip,
     output logic signed [PHASE_W-1:0]              o_phase,
+    output logic signed [PHASE_W+1:0]              o_multiple,
     output logic        [ STEP_W-1:0]              o_period,
     output logic                                   o_open
 );
@@ -54,8 +57,8 @@ module wgx_timing_nco
   logic        [ STEP_W-1:0] period_r;
   logic signed [ CAND_W-1:0] multiple_r   [ MULT];
   logic signed [ CAND_W-1:0] reach_r      [ MULT];
-  logic signed [ CAND_W-1:0] offs_mult_r  [LANES];
-  logic signed [ CAND_W-1:0] offs_mult_nxt[LANES];
+  logic signed [ CAND_W-1:0] offs_mult_r  [ MULT];
+  logic signed [ CAND_W-1:0] offs_mult_nxt[ MULT];
   logic signed [PHASE_W-1:0] phase_r;
   logic        [INDEX_W-1:0] index_r;
   logic                      gate_seen_r;
@@ -64,8 +67,11 @@ module wgx_timing_nco
   logic signed [ CAND_W-1:0] base_phase;
   logic signed [ CAND_W-1:0] correction;
   logic                      clamp;
+  logic                      skip;
   logic signed [ CAND_W-1:0] past         [ MULT];
-  logic signed [ CAND_W-1:0] offs_cand    [LANES];
+  logic signed [ CAND_W-1:0] lane_past    [LANES];
+  logic signed [ CAND_W-1:0] offs_cand    [ MULT];
+  logic signed [ CAND_W-1:0] offs_lane    [LANES];
   logic        [   MULT-1:0] reached;
   logic        [   MULT-1:0] first;
   logic        [COUNT_W-1:0] count;
@@ -73,6 +79,7 @@ module wgx_timing_nco
   logic                      active;
   logic        [INDEX_W-1:0] index_base;
   logic        [INDEX_W-1:0] index_step   [ MULT];
+  logic        [INDEX_W-1:0] index_skip   [ MULT];
   logic        [INDEX_W-1:0] index_next;
 
   // -------------------------------------------------------------------------
@@ -104,12 +111,12 @@ module wgx_timing_nco
       multiple_r[i] <= CAND_W'(i) * $signed({4'b0000, period_r});
       reach_r[i]    <= CAND_W'(i) * $signed({4'b0000, period_r}) - BLOCK_SPAN;
     end
-    for (int i = 0; i < LANES; i++) begin
+    for (int i = 0; i < MULT; i++) begin
       offs_mult_r[i] <= offs_mult_nxt[i];
     end
   end
 
-  for (genvar i = 0; i < LANES; i++) begin : g_offset
+  for (genvar i = 0; i < MULT; i++) begin : g_offset
     wgx_add_fast #(
         .WIDTH(CAND_W)
     ) u_add (
@@ -152,11 +159,22 @@ module wgx_timing_nco
   // candidates keep the full correction so no T-instant is lost or doubled.
   assign clamp = past[0] < -BLOCK_SPAN;
 
+  // A correction of the zero-phase start that would leave P + D below zero
+  // is applied as D + T instead. The candidate before the block start is
+  // dropped, every lane takes the next candidate, and the block counts one
+  // T-instant less, so the fit never loses part of its correction to the
+  // clamp.
+  assign skip  = i_fit_move && !i_start && clamp;
+
   always_comb begin
-    for (int i = 0; i < LANES; i++) begin
+    for (int i = 0; i < MULT; i++) begin
       offs_cand[i] = base_phase + correction + offs_mult_r[i];
     end
-    if (clamp) offs_cand[0] = offs_mult_r[0];
+    if (clamp && !skip) offs_cand[0] = offs_mult_r[0];
+    for (int k = 0; k < LANES; k++) begin
+      lane_past[k] = skip ? past[k+1] : past[k];
+      offs_lane[k] = skip ? offs_cand[k+1] : offs_cand[k];
+    end
   end
 
   // First candidate at or above 8.0, less 8.0
@@ -173,6 +191,7 @@ module wgx_timing_nco
       count = count | COUNT_W'(LANES);
       if (!past[LANES][CAND_W-1]) next_phase = next_phase | PHASE_W'(past[LANES]);
     end
+    if (skip) count = count - 1'b1;
   end
 
   // -------------------------------------------------------------------------
@@ -192,7 +211,8 @@ module wgx_timing_nco
       logic [INDEX_W:0] sum;
       sum = (INDEX_W + 1)'(index_base) + (INDEX_W + 1)'(i);
       index_step[i] = sum[INDEX_W] ? '1 : sum[INDEX_W-1:0];
-      if (first[i] && active) index_next = index_next | index_step[i];
+      index_skip[i] = i == 0 ? index_base : index_step[i] - 1'b1;
+      if (first[i] && active) index_next = index_next | (skip ? index_skip[i] : index_step[i]);
     end
   end
 
@@ -220,6 +240,7 @@ module wgx_timing_nco
       o_start      <= 1'b0;
       o_stop       <= 1'b0;
       o_count      <= '0;
+      o_skip       <= 1'b0;
       o_index      <= '0;
       o_index_next <= '0;
     end else begin
@@ -228,6 +249,7 @@ module wgx_timing_nco
       o_start      <= active && i_start;
       o_stop       <= i_fire && !i_gate && gate_seen_r;
       o_count      <= active ? count : '0;
+      o_skip       <= active && skip;
       o_index      <= index_base;
       o_index_next <= index_next;
     end
@@ -240,7 +262,7 @@ module wgx_timing_nco
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       logic [LANE_IDX_W-1:0] base;
-      base            = clamp && k == 0 ? '0 : past[k][FRAC_W+LANE_IDX_W-1:FRAC_W];
+      base            = clamp && !skip && k == 0 ? '0 : lane_past[k][FRAC_W+LANE_IDX_W-1:FRAC_W];
       o_base_ahead[k] = LANES'(1) << base;
     end
   end
@@ -248,15 +270,16 @@ module wgx_timing_nco
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
       logic [OSEL_W-1:0] offs_sel;
-      offs_sel = offs_cand[k][FRAC_W+OSEL_W-1:FRAC_W];
+      offs_sel = offs_lane[k][FRAC_W+OSEL_W-1:FRAC_W];
       o_base_hot[k] <= o_base_ahead[k];
-      o_mu[k]       <= clamp && k == 0 ? '0 : past[k][FRAC_W-1:MU_LSB];
+      o_mu[k]       <= clamp && !skip && k == 0 ? '0 : lane_past[k][FRAC_W-1:MU_LSB];
       o_offs_hot[k] <= OWINDOW'(1) << offs_sel;
-      o_offs_mu[k]  <= offs_cand[k][FRAC_W-1:MU_LSB];
+      o_offs_mu[k]  <= offs_lane[k][FRAC_W-1:MU_LSB];
     end
   end
 
-  assign o_phase  = phase_r;
+  assign o_phase    = phase_r;
+  assign o_multiple = multiple_r[1];
   assign o_period = period_r;
   assign o_open   = gate_seen_r;
 
@@ -265,6 +288,8 @@ module wgx_timing_nco
   // -------------------------------------------------------------------------
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active |-> count <= COUNT_W'(LANES));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active |-> $onehot(first));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active && skip |-> !first[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fit_move |-> i_fire);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active |-> past[1] + BLOCK_SPAN >= 0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active && !reached[LANES-1] |-> !past[LANES][CAND_W-1]);

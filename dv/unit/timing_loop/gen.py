@@ -54,7 +54,7 @@ GAP_CHANCE = 0.08
 STEP_FRAC = 28
 KP_ACQ, KI_ACQ, KP_TRK, KI_TRK = 6, 14, 6, 16
 ACQ_LEN = 256
-ZPS_START, ZPS_LEN, ZPS_SPACING = 8, 48, 96
+FIT_START, FIT_LEN = 8, 240
 
 MODE_INTERP = 1
 MODE_LOOP = 2
@@ -229,8 +229,8 @@ class Stream:
 
 def default_settings(**changes):
     settings = dict(kp_acq=KP_ACQ, ki_acq=KI_ACQ, kp_trk=KP_TRK, ki_trk=KI_TRK,
-                    acq_len=ACQ_LEN, zps_enable=1, zps_start=ZPS_START,
-                    zps_len=ZPS_LEN, zps_spacing=ZPS_SPACING, quarter=0,
+                    acq_len=ACQ_LEN, zps_enable=1, fit_start=FIT_START,
+                    fit_len=FIT_LEN, quarter=0,
                     phase_offset=0)
     settings.update(changes)
     return settings
@@ -352,8 +352,8 @@ def write_files(build, stream, code):
         for g in stream.gates:
             out.write(" ".join(str(v) for v in (
                 g["first"], g["last"], g["mode"], g["step"], g["kp_acq"], g["ki_acq"],
-                g["kp_trk"], g["ki_trk"], g["acq_len"], g["zps_enable"], g["zps_start"],
-                g["zps_len"], g["zps_spacing"], g["quarter"], g["phase_offset"] & 0xFFFF,
+                g["kp_trk"], g["ki_trk"], g["acq_len"], g["zps_enable"], g["fit_start"],
+                g["fit_len"], g["quarter"], g["phase_offset"] & 0xFFFF,
                 f"{g['period']:.12f}", f"{g['start_phase']:.9f}", g["bit_offset"],
                 g["nbits"], f"{g['amplitude']:.3f}", f"{g['pw50']:.9f}",
                 f"{g['rate']:.2f}", f"{g['freq_offset']:.4f}", LEAD_BITS,
@@ -405,10 +405,12 @@ def main():
     for rate in (3.6, 1.92):
         for offset in (0.002, -0.002):
             stream.gate(rng, rate, offset, data_bits, MODE_LOOP, default_settings())
-    # Bit centres on block boundaries at T = 2.0 keep P near zero, so that
-    # negative corrections meet the clamp.
+    # Bit centres on block boundaries at T = 2.0 keep P near zero on PR4,
+    # whose T-instants lie at the bit centres, so that the loop's negative
+    # corrections meet the clamp.
     r1 = default_settings(kp_trk=7)
-    stream.gate(rng, 1.92, 0.0, 1500, MODE_LOOP | MODE_R1, r1, start_fraction=0.0)
+    stream.gate(rng, 1.92, 0.0, 1500, MODE_LOOP | MODE_R1, r1, start_fraction=0.0,
+                target="pr4")
     stream.gate(rng, 3.6, 0.001, 1500, MODE_LATENCY, default_settings(), noise=0.0)
     stream.gate(rng, 3.6, -0.001, 600, MODE_RESET, default_settings())
     # The offset stream is checked on PR4, whose bit-centre T-instants lie on

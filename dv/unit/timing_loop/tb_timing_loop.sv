@@ -96,7 +96,7 @@ module tb;
     int mode;
     longint step;
     int kp_acq, ki_acq, kp_trk, ki_trk, acq_len;
-    int zps_enable, zps_start, zps_len, zps_spacing, quarter, phase_offset;
+    int zps_enable, fit_start, fit_len, quarter, phase_offset;
     real period;
     real start_phase;
     int bit_offset;
@@ -134,7 +134,7 @@ module tb;
     for (int g = 0; g < gate_count; g++) begin
       n = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           gates[g].first,
           gates[g].last,
           gates[g].mode,
@@ -145,9 +145,8 @@ module tb;
           gates[g].ki_trk,
           gates[g].acq_len,
           gates[g].zps_enable,
-          gates[g].zps_start,
-          gates[g].zps_len,
-          gates[g].zps_spacing,
+          gates[g].fit_start,
+          gates[g].fit_len,
           gates[g].quarter,
           gates[g].phase_offset
       );
@@ -345,9 +344,7 @@ module tb;
   int    zps_done_index;
   int    load_wait;
   int    load_index[$];
-  real   zps_first;
-  real   zps_second;
-  real   zps_drift;
+  int    skip_events;
   int    clamp_events;
   int    gear_cycles;
   int    reset_leak;
@@ -516,7 +513,8 @@ module tb;
 
   // Counts, slips and residual phase against the written bit cells. The bit
   // count is of the target's sampling instants inside the gate, which the
-  // T-samples may miss by one for the move of the zero-phase start.
+  // T-samples may miss by one, and by every T-instant that a correction of
+  // the zero-phase start skipped.
   task automatic check_loop(int g);
     int n;
     int bits_in_gate;
@@ -598,41 +596,6 @@ module tb;
       end
       $display("trace %0.2f Gb/s %0.2f %%:%s", gates[g].rate, 100.0 * gates[g].freq_offset, line);
     end
-    // Zero-phase start against the truth, printed with +zps_report. The
-    // window phases are the mean errors of their T-samples, taken on the
-    // turn of the measured phase, and the groups are the first checked one
-    // and the one 80 T-samples later.
-    if ($test$plusargs("zps_report") && settle_from >= 0 && settle_from + 96 <= n) begin
-      real true_first;
-      real true_second;
-      real true_drift;
-      real group_first;
-      real group_later;
-      true_first  = 0.0;
-      true_second = 0.0;
-      group_first = 0.0;
-      group_later = 0.0;
-      for (int i = 0; i < gates[g].zps_len; i++) begin
-        real position;
-        position = truth_position(g, instants[gates[g].zps_start+i]);
-        true_first += (position - $floor(position - zps_first + 0.5)) / gates[g].zps_len;
-        position = truth_position(g, instants[gates[g].zps_start+gates[g].zps_spacing+i]);
-        true_second += (position - $floor(position - zps_second + 0.5)) / gates[g].zps_len;
-      end
-      for (int i = 0; i < AVERAGE_T; i++) begin
-        real position;
-        position = truth_position(g, instants[settle_from+i]);
-        group_first += (position - $floor(position + 0.5)) / AVERAGE_T;
-        position = truth_position(g, instants[settle_from+5*AVERAGE_T+i]);
-        group_later += (position - $floor(position + 0.5)) / AVERAGE_T;
-      end
-      true_drift = real'(gates[g].step) / real'(1 << 28) / gates[g].period - 1.0;
-      $display(
-          "zps %0.2f Gb/s %0.2f %% seed %0d gaps %0d: e1 %0.4f off %0.4f, e2 %0.4f off %0.4f, drift %0.6f off %0.6f, groups %0.4f %0.4f",
-          gates[g].rate, 100.0 * gates[g].freq_offset, gates[g].seed, gates[g].gaps, zps_first,
-          zps_first - true_first, zps_second, zps_second - true_second, zps_drift,
-          zps_drift - true_drift, group_first, group_later);
-    end
     // Phase of the whole gate in groups of 64 T, printed with +phase for the
     // slip runs of gen.py --slips. A slip shows as a step of one T.
     if ($test$plusargs("phase")) begin
@@ -681,7 +644,7 @@ module tb;
       if (slips != 0) fail("loop slip at low SNR");
       return;
     end
-    if (n - bits_in_gate > 1 || bits_in_gate - n > 1)
+    if (n + skip_events - bits_in_gate > 1 || bits_in_gate - n - skip_events > 1)
       fail("T-sample count differs from the bit count");
     if (slips != 0) fail("T-sample dropped or repeated after the zero-phase start");
     if (windows == 0) fail("gate too short for the residual phase check");
@@ -809,9 +772,8 @@ module tb;
             ctx.setup.ki_trk         = 5'(gates[i].ki_trk);
             ctx.setup.acq_len        = 16'(gates[i].acq_len);
             ctx.setup.zps_enable     = gates[i].zps_enable[0];
-            ctx.setup.zps_start      = 12'(gates[i].zps_start);
-            ctx.setup.zps_len        = 8'(gates[i].zps_len);
-            ctx.setup.zps_spacing    = 12'(gates[i].zps_spacing);
+            ctx.setup.fit_start      = 12'(gates[i].fit_start);
+            ctx.setup.fit_len        = 10'(gates[i].fit_len);
             ctx.setup.offset_quarter = 2'(gates[i].quarter);
             ctx.setup.phase_offset   = 16'(gates[i].phase_offset);
             ctx.setup.gear_end       = 16'd1024;
@@ -850,6 +812,7 @@ module tb;
           instants.delete();
           zps_done_index = 0;
           load_index.delete();
+          skip_events  = 0;
           clamp_events = 0;
           gear_cycles  = 0;
         end else begin
@@ -862,13 +825,9 @@ module tb;
       end
       if (dut.u_nco.active && dut.u_nco.clamp) clamp_events++;
       if (dut.gear_r) gear_cycles++;
-      if (dut.u_zps.o_busy) zps_done_index = instants.size();
-      if (dut.u_zps.o_load) load_wait = 2;
-      if (dut.zps_preload) begin
-        zps_first  = -real'(dut.u_zps.u_solve.first_negative_r) / 65536.0;
-        zps_second = real'(dut.u_zps.u_solve.second_error_r) / 65536.0;
-        zps_drift  = real'(dut.zps_preload_late) / real'(gates[nco_gate].step);
-      end
+      if (dut.u_nco.o_skip) skip_events++;
+      if (dut.u_fit.o_busy) zps_done_index = instants.size();
+      if (dut.u_fit.o_move_load) load_wait = 2;
 
       // T-samples and the end of each gate
       if (tv_main.start) begin
@@ -936,7 +895,7 @@ module tb;
     int through_unit;
     g = nco_gate;
     if (latency_done || (gates[g].mode & MODE_LATENCY) == 0) return;
-    if (inject_cycle < 0 && !dut.u_zps.o_busy && probe_main.valid && instants.size() > 1000) begin
+    if (inject_cycle < 0 && !dut.u_fit.o_busy && probe_main.valid && instants.size() > 1000) begin
       inject_cycle = cycle;
       force twin.d_r = 34'sh0_0400_0000;
       return;
@@ -971,46 +930,29 @@ module tb;
   // -------------------------------------------------------------------------
   // Drift error of the zero-phase start, for slip runs
   // -------------------------------------------------------------------------
-  // +drift_error=E adds E T per T-sample to the preload of the main copy,
-  // with the sign alternating from gate to gate, as a drift estimate that
-  // noise has put E off.
-  // +true_drift holds the drift and the preload of the zero-phase start at
-  // the channel's true drift while it runs, which leaves only the error of
-  // the phases in its loads.
+  // +drift_error=E adds E T per T-sample to every slope that the zero-phase
+  // start loads into the integrator of the main copy, with the sign
+  // alternating from gate to gate, as a drift estimate that noise has put E
+  // off. The fit corrects the error of every load but the last.
   real drift_error;
   bit  drift_forced;
-  bit  true_drift;
-  bit  truth_forced;
   initial begin
     drift_forced = 1'b0;
-    truth_forced = 1'b0;
-    true_drift   = $test$plusargs("true_drift");
     if (!$value$plusargs("drift_error=%f", drift_error)) drift_error = 0.0;
   end
 
   task automatic drift_step();
-    logic signed [STEP_W-1:0] preload;
+    logic signed [STEP_W-1:0] slope;
     real                      delta;
-    real                      drift;
-    if (true_drift && dut.u_zps.o_busy) begin
-      drift = real'(gates[nco_gate].step) / real'(1 << 28) / gates[nco_gate].period - 1.0;
-      force dut.u_zps.u_solve.nu_r = $bits(dut.u_zps.u_solve.nu_r)'($rtoi(drift * 2.0 ** 21));
-      force dut.u_zps.u_solve.preload_r = STEP_W'($rtoi(drift * real'(gates[nco_gate].step)));
-      truth_forced = 1'b1;
-    end else if (truth_forced) begin
-      release dut.u_zps.u_solve.nu_r;
-      release dut.u_zps.u_solve.preload_r;
-      truth_forced = 1'b0;
-    end
     if (drift_forced) begin
-      release dut.zps_preload_late;
+      release dut.fit_slope;
       drift_forced = 1'b0;
     end
-    if (drift_error + drift_option != 0.0 && dut.zps_preload) begin
+    if (drift_error + drift_option != 0.0 && dut.fit_slope_load) begin
       delta = (drift_error + drift_option) * real'(gates[nco_gate].step)
               * (nco_gate % 2 == 0 ? 1.0 : -1.0);
-      preload = dut.zps_preload_late + STEP_W'($rtoi(delta));
-      force dut.zps_preload_late = preload;
+      slope = dut.fit_slope - STEP_W'($rtoi(delta));
+      force dut.fit_slope = slope;
       drift_forced = 1'b1;
     end
   endtask
