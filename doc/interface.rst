@@ -1023,8 +1023,8 @@ line's value and sets the NCO step to its slope, clamped to 2^-9 + 2^-12
 cycle is applied one T later, so the gate skips one T-instant. A window whose
 tone is too weak for a phase (an erased preamble) enters no sum and is
 followed by no correction, so a gate without three usable windows keeps the
-free-running phase. The loop filter runs from the cycle after the last
-window's correction, with acquisition gains up to T-sample acq_len. A
+free-running phase. The loop filter runs from twelve cycles after the
+last window's correction, with acquisition gains up to T-sample acq_len. A
 correction moves the T-samples from at most 10 cycles after the cycle that
 holds its window's last T-sample, later only by cycles without samples. A gate that ends inside the fit ends it,
 and nothing of the fit carries into the next gate.

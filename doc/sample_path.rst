@@ -418,9 +418,12 @@ where the goal of 0.5 T inverts bit 15, as before. The result wraps to
 Free-Running Phase
 ~~~~~~~~~~~~~~~~~~
 
-The correction in force at T-sample x is c(x) = x - t(x) / nco_step in T,
-where t(x) is the T-instant of x in input samples from the gate's first
-sample, as the NCO placed it after every clamp and skip. It holds every
+The correction in force at T-sample x is c(x) = x + k(x) - t(x) / nco_step
+in T, where t(x) is the T-instant of x in input samples from the gate's
+first sample, as the NCO placed it after every clamp and skip, and k(x)
+counts the skipped T-instants as above. Counting them keeps c(x) on the
+same turn across a skip, so a window that a skip splits is added back
+whole. It holds every
 phase correction and skip that the NCO applied before x and the phase that
 the integrator's step has added since the fit loaded it. It is zero until
 the first correction. The unit forms it from the NCO's phase, the count of
@@ -443,9 +446,9 @@ free-running phase is
 so phi(j) is unwrapped against the previous usable window. phi(j) is the
 phase of the centre of the window, between its T-samples 7 and 8, and the
 line takes the usable windows as 16 T-samples apart. c(x) is formed with
-1/nco_step taken from the 256-entry reciprocal table (17 bits), so phi(j)
-may differ from an exact model by that table's error times c(x), below
-0.001 T for c(x) within 1 T.
+1/nco_step from the 256-entry reciprocal table and one Newton step at the
+gate start (relative error below 2^-17), so phi(j) differs from an exact
+model by less than 0.0001 T.
 
 Line
 ~~~~
@@ -487,16 +490,23 @@ step are
 
 .. code-block:: text
 
-   c_f  = c(x_r) + b_f * 48 / nco_step + corrections issued after cycle 0
+   c_f  = c(x_r) - (8 / nco_step^2) * sum of (T_m(i) - nco_step), i = 0 .. 5
+          + corrections issued and not in the NCO by cycle 0
    dc   = wrap(v - c_f)                             T, -0.5 .. 0.5
    Dp   = -dc * nco_step                            move of P, samples
    b_f' = clip(b, +-(2^-9 + 2^-12))                 slope in force
    integrator = -b_f' * nco_step
 
 c_f is the correction in force at the predicted T-sample: c(x_r) as
-recorded, carried by the slope in force b_f (the last slope loaded, 0
-before the first) and increased by the corrections of earlier windows
-that were computed but had not reached the NCO's block of cycle 0. Dp is
+recorded, carried over the six cycles 0 to 5 by the step T_m(i) of the
+NCO's multiples in each of them, 8 / nco_step T-samples a cycle, and
+increased by the corrections of earlier windows that were computed but had
+not reached the NCO's block of cycle 0. T_m(i) follows the integrator of
+cycle i - 2, and the unit takes that of cycle 2 also for cycle 3, where a
+slope of the fit never lands at the spacing of two windows. The carry uses
+the step actually in force, because a new slope reaches the multiples three
+cycles after its phase correction, and a carry by the newest slope put the
+first corrections up to 0.08 T off. Dp is
 added to P in the first cycle with samples from cycle 6 on. P is never left
 negative: when P + Dp < 0 in that cycle, the NCO applies Dp + T (T the step
 of its multiples), which skips one preamble T-instant. The skipped instant
@@ -522,10 +532,13 @@ Start of the Loop
 
 The fit ends with the correction of its last usable window, or after its
 last window when it made none. The loop filter's proportional and integral
-paths run from the next cycle, the integrator holding the last slope, with
-acquisition gains up to T-sample acq_len and tracking gains after it. The
-loop does not blank the errors in flight, because the last corrections are
-of the order of the fit's noise.
+paths run from twelve cycles later, one loop latency, with the integrator
+holding the last slope, acquisition gains up to T-sample acq_len and
+tracking gains after it. The errors in flight at the end of the fit were
+taken before its last corrections. Run from the next cycle, the loop put
+the phase of single gates up to 0.034 T off about 100 T-samples after the
+fit (timing_loop and timing_phase_sweep failed), and with the twelve cycles
+no gate of the unit tests passed 0.026 T.
 
 Span
 ~~~~

@@ -33,6 +33,8 @@ module wgx_timing
   localparam int HORNER_LAT = 3;
   localparam int SUB_LAT = 4;
   localparam int OFFS_DROP = 14;
+  localparam int BLANK = 12;
+  localparam int BLANK_W = 4;
 
   // Periods of at least sqrt(2) samples double the proportional gain and
   // quadruple the integral gain. This holds the loop bandwidth per T-sample,
@@ -448,6 +450,7 @@ module wgx_timing
       .i_phase     (nco_phase),
       .i_correction(d_r),
       .i_multiple  (nco_multiple),
+      .i_integrator(integ_r),
       .i_fire_next (tag_valid_r[SUB_LAT-2]),
       .i_sample    (main_sample),
       .o_busy      (fit_busy),
@@ -485,6 +488,7 @@ module wgx_timing
   // Loop filter
   // -------------------------------------------------------------------------
   logic                      acquiring_r;
+  logic        [BLANK_W-1:0] blank_r;
   logic                      gear_r;
   logic                      rate_shift_r;
   logic        [        4:0] kp;
@@ -518,9 +522,14 @@ module wgx_timing
     integ_floor_r <= -((STEP_W + 2)'(step_r >> 9) + (STEP_W + 2)'(step_r >> 12));
   end
 
-  // The loop runs from the cycle after the fit's last correction. Its
-  // errors in flight then describe a phase within the fit's noise.
-  assign loop_on = nco_open && !fit_busy;
+  // Errors in flight when the fit ends were taken before its last
+  // corrections, so the loop ignores them for one loop latency.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || fit_busy) blank_r <= BLANK_W'(BLANK);
+    else if (blank_r != '0) blank_r <= blank_r - 1'b1;
+  end
+
+  assign loop_on = nco_open && !fit_busy && blank_r == '0;
 
   // The gain switch follows the index a cycle late, which keeps the index
   // compare off the shifter paths.

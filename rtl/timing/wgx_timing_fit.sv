@@ -26,6 +26,7 @@ module wgx_timing_fit
     input  logic signed [ PHASE_W-1:0] i_phase,
     input  logic signed [ PHASE_W-1:0] i_correction,
     input  logic signed [ PHASE_W+1:0] i_multiple,
+    input  logic signed [  STEP_W-1:0] i_integrator,
     input  logic                       i_fire_next,
     input  tsamp_t      [   LANES-1:0] i_sample,
     output logic                       o_busy,
@@ -212,6 +213,50 @@ module wgx_timing_fit
   logic [    2:0][E_W-1:0] snap_r;
   logic [E_W-1:0]          inflight;
 
+  // The step of the NCO's multiples in cycles 0 to 5 follows the integrator
+  // of cycles -2 to 3. The integrator does not move in cycle 3 of a window
+  // at the spacing of two windows, so the sum takes cycle 2 twice and is
+  // registered for cycle 3.
+  localparam int DRIFT_W = 28;
+  localparam int GAIN_W = 24;
+  localparam int HIST = 4;
+
+  logic signed [     STEP_W-1:0] integ_hist_r [HIST];
+  logic signed [     STEP_W+2:0] drift_sum;
+  logic signed [    DRIFT_W-1:0] drift_r;
+  logic signed [2*RECIP_Q_W-1:0] gain_product;
+  logic signed [     GAIN_W-1:0] drift_gain_r;
+
+  always_ff @(posedge i_clk) begin
+    integ_hist_r[0] <= i_integrator;
+    for (int i = 1; i < HIST; i++) integ_hist_r[i] <= integ_hist_r[i-1];
+  end
+
+  always_comb begin
+    drift_sum = (STEP_W + 3)'(i_integrator) <<< 1;
+    for (int i = 0; i < HIST; i++) drift_sum = drift_sum + (STEP_W + 3)'(integ_hist_r[i]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    drift_r <= DRIFT_W'(drift_sum >>> (STEP_FRAC_W - 24));
+  end
+
+  // 8 / nco_step^2, Q3.20
+  wgx_timing_fit_mac #(
+      .A_W(RECIP_Q_W),
+      .B_W(RECIP_Q_W),
+      .P_W(2 * RECIP_Q_W)
+  ) u_gain (
+      .i_a     (recip),
+      .i_b     (recip),
+      .i_addend('0),
+      .o_total (gain_product)
+  );
+
+  always_ff @(posedge i_clk) begin
+    drift_gain_r <= GAIN_W'(gain_product >>> 17);
+  end
+
   always_ff @(posedge i_clk) begin
     snap_r <= {snap_r[1:0], applied_r};
   end
@@ -223,20 +268,20 @@ module wgx_timing_fit
   // -------------------------------------------------------------------------
   // Line
   // -------------------------------------------------------------------------
-  logic                      line_valid;
-  logic                      line_correct;
-  logic signed [    E_W-1:0] line_move;
-  logic signed [       33:0] line_slope;
-  logic signed [       19:0] line_phase;
-  logic        [  POS_W-1:0] line_count;
-  logic signed [SLOPE_W-1:0] slope_neg_r;
+  logic                    line_valid;
+  logic                    line_correct;
+  logic signed [  E_W-1:0] line_move;
+  logic signed [     33:0] line_slope;
+  logic signed [     19:0] line_phase;
+  logic        [POS_W-1:0] line_count;
 
   wgx_timing_fit_line #(
       .INDEX_W(INDEX_W),
       .POS_W  (POS_W),
       .E_W    (E_W),
       .REACH_W(REACH_W),
-      .SLOPE_W(SLOPE_W)
+      .DRIFT_W(DRIFT_W),
+      .GAIN_W (GAIN_W)
   ) u_line (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -253,7 +298,8 @@ module wgx_timing_fit
       .i_window_mean(window_mean[parity_r[1]]),
       .i_ref        (reference),
       .i_inflight   (inflight),
-      .i_slope_neg  (slope_neg_r),
+      .i_drift      (drift_r),
+      .i_drift_gain (drift_gain_r),
       .o_valid      (line_valid),
       .o_correct    (line_correct),
       .o_move       (line_move),
@@ -324,7 +370,6 @@ module wgx_timing_fit
     if (!i_rst_n || i_start || !i_open) begin
       slope_r      <= '0;
       slope_go_r   <= 1'b0;
-      slope_neg_r  <= '0;
       o_slope_load <= 1'b0;
       o_slope      <= '0;
     end else begin
@@ -334,7 +379,6 @@ module wgx_timing_fit
         else if (line_slope < -SLOPE_LIMIT) slope_r <= SLOPE_W'(-SLOPE_LIMIT);
         else slope_r <= SLOPE_W'(line_slope);
       end
-      if (slope_go_r) slope_neg_r <= -slope_r;
       o_slope_load <= slope_go_r;
       if (slope_go_r) o_slope <= STEP_W'(integ_total >>> 20);
     end

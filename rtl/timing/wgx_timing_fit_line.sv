@@ -10,7 +10,8 @@ module wgx_timing_fit_line
     parameter int POS_W   = 5,
     parameter int E_W     = 16,
     parameter int REACH_W = 27,
-    parameter int SLOPE_W = 26
+    parameter int DRIFT_W = 28,
+    parameter int GAIN_W  = 24
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -30,7 +31,8 @@ module wgx_timing_fit_line
     input  logic        [    E_W-1:0] i_window_mean,
     input  logic        [    E_W-1:0] i_ref,
     input  logic        [    E_W-1:0] i_inflight,
-    input  logic signed [SLOPE_W-1:0] i_slope_neg,
+    input  logic signed [DRIFT_W-1:0] i_drift,
+    input  logic signed [ GAIN_W-1:0] i_drift_gain,
     // cycle 4, registered at its end
     output logic                      o_valid,
     output logic                      o_correct,
@@ -49,7 +51,7 @@ module wgx_timing_fit_line
   localparam int VK_W = K_W + 12;
   localparam int V_W = 42;
   localparam int B_W = 48;
-  localparam int CF_W = SLOPE_W + REACH_W - 1;
+  localparam int CF_W = 44;
   localparam int V_ROUND = 1 << 23;
 
   // -------------------------------------------------------------------------
@@ -65,11 +67,17 @@ module wgx_timing_fit_line
     if (i_last) index_r <= i_index;
   end
 
+  logic [INDEX_W+6:0] ahead;
+  logic [INDEX_W+6:0] centre;
+  logic [INDEX_W+6:0] distance;
+
+  assign ahead = (INDEX_W + 7)'(index_r) * (INDEX_W + 7)'(16) + (INDEX_W + 7)'(i_reach >> 16);
+  assign centre   = ((INDEX_W + 7)'(i_first) + (INDEX_W + 7)'(i_window) * (INDEX_W + 7)'(16))
+                    * (INDEX_W + 7)'(16) + (INDEX_W + 7)'(120);
+  assign distance = ahead - centre;
+
   always_ff @(posedge i_clk) begin
-    logic signed [INDEX_W+6:0] distance;
-    distance = $signed({3'b000, index_r, 4'h0}) + (INDEX_W + 7)'(i_reach >>> 16) - $signed(
-        {3'b000, 4'h0, i_first, 4'h0}) - $signed({7'd0, i_window, 8'h00}) - (INDEX_W + 7)'(120);
-    if (distance < 0) distance_r <= '0;
+    if (ahead < centre) distance_r <= '0;
     else if (distance > (INDEX_W + 7)'((1 << (R_W - 1)) - 1))
       distance_r <= R_W'((1 << (R_W - 1)) - 1);
     else distance_r <= R_W'(distance);
@@ -152,6 +160,8 @@ module wgx_timing_fit_line
   logic        [  J_W-1:0]          j_r;
   logic signed [ S1_W-1:0]          j_phi;
   logic signed [ S1_W-1:0]          j_phi_r;
+  logic signed [  K_W-1:0]          w_step_r;
+  logic signed [  K_W-1:0]          wb_step_r;
   logic        [      3:0][V_W-1:0] value_rows;
   logic        [      3:0][B_W-1:0] slope_rows;
   logic        [  V_W-1:0]          value_sum;
@@ -182,9 +192,13 @@ module wgx_timing_fit_line
     end
   end
 
+  // The weights of the window's own phase step are held for cycle 4,
+  // because the constants of cycle 2 follow the next window.
   always_ff @(posedge i_clk) begin
-    step_r <= step_nxt;
-    j_r    <= J_W'(count_r);
+    step_r    <= step_nxt;
+    j_r       <= J_W'(count_r);
+    w_step_r  <= w_r;
+    wb_step_r <= wb_r;
   end
 
   // The count moves in cycle 3, so the next window, whose constants are
@@ -310,16 +324,17 @@ module wgx_timing_fit_line
   end
 
   // Negated correction in force at the predicted T-sample, modulo 1 T:
-  // -c_f = -c(x_r) - b_f 48 / nco_step - corrections in flight
+  // -c_f = -c(x_r) + (sum of step - nco_step over cycles 0 to 5) 8 / nco_step^2
+  // - corrections in flight
   assign force_addend = $signed(i_ref) - $signed(i_inflight);
 
   wgx_timing_fit_mac #(
-      .A_W(REACH_W),
-      .B_W(SLOPE_W),
+      .A_W(GAIN_W),
+      .B_W(DRIFT_W),
       .P_W(CF_W)
   ) u_force (
-      .i_a     ($signed(i_reach)),
-      .i_b     (i_slope_neg),
+      .i_a     (i_drift_gain),
+      .i_b     (i_drift),
       .i_addend(CF_W'(force_addend) <<< (CF_W - E_W)),
       .o_total (force_total)
   );
@@ -346,7 +361,7 @@ module wgx_timing_fit_line
       .B_W(E_W),
       .P_W(V_W)
   ) u_value_step (
-      .i_a     (w_r),
+      .i_a     (w_step_r),
       .i_b     (step_r),
       .i_addend((V_W'(force_r) << (V_W - 2 - E_W)) + V_W'(V_ROUND)),
       .o_sum   (value_step[0]),
@@ -358,7 +373,7 @@ module wgx_timing_fit_line
       .B_W(E_W),
       .P_W(B_W)
   ) u_slope_step (
-      .i_a     (wb_r),
+      .i_a     (wb_step_r),
       .i_b     (step_r),
       .i_addend('0),
       .o_sum   (slope_step[0]),

@@ -120,8 +120,10 @@ module wgx_timing_fit_record
   // -------------------------------------------------------------------------
   // g of the first T-instant of each block
   // -------------------------------------------------------------------------
-  // g = 8 b + P + D - x nco_step for block b with first index x. A skip adds
-  // the step of the multiples to D.
+  // g = 8 b + P + D - x' nco_step for block b, where x' is the first index
+  // of the block with the skipped T-instants counted. A skip adds the step
+  // of the multiples to D and one to x', so c keeps its turn across the
+  // skip and a window split by it stays whole.
   logic signed [CAND_W-1:0] phase_r;
   logic signed [CAND_W-1:0] correction_r;
   logic signed [CAND_W-1:0] multiple_r;
@@ -142,11 +144,12 @@ module wgx_timing_fit_record
   end
 
   assign base_now = i_start ? '0 : base_r;
-  assign first_g  = (i_start ? '0 : phase_r + correction_r) + (i_skip ? multiple_r : '0) + base_now;
+  assign first_g = (i_start ? '0 : phase_r + correction_r)
+                   + (i_skip ? multiple_r - CAND_W'({4'b0000, i_step}) : '0) + base_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) base_r <= '0;
-    else if (i_active) base_r <= base_now + BLOCK_SPAN - step_mult_r[i_count];
+    else if (i_active) base_r <= base_now + BLOCK_SPAN - step_mult_r[i_count+COUNT_W'(i_skip)];
     else base_r <= base_now;
   end
 

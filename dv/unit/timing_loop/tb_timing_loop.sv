@@ -851,6 +851,7 @@ module tb;
 
       latency_step();
       drift_step();
+      fit_trace_step();
       reset_step();
       cycle++;
       if (line_index >= lines && cycle > lines + 40) finish_test();
@@ -954,6 +955,50 @@ module tb;
       slope = dut.fit_slope - STEP_W'($rtoi(delta));
       force dut.fit_slope = slope;
       drift_forced = 1'b1;
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Zero-phase start trace
+  // -------------------------------------------------------------------------
+  // +fit_trace prints every window of the fit as the line takes it: its
+  // sampling error against the truth of its T-samples, its free-running
+  // phase, the correction and the slope, and every move that enters the NCO.
+  bit fit_trace;
+  int fit_windows[$];
+  initial fit_trace = $test$plusargs("fit_trace");
+
+  task automatic fit_trace_step();
+    int g;
+    g = nco_gate;
+    if (!fit_trace) return;
+    if (dut.u_fit.complete) fit_windows.push_back(int'(dut.u_fit.window));
+    if (dut.u_fit.u_angle.o_valid && fit_windows.size() != 0) begin
+      int  first;
+      real truth;
+      real reference;
+      first     = gates[g].fit_start + 16 * fit_windows.pop_front();
+      truth     = 0.0;
+      reference = truth_position(g, instants[first]);
+      reference = reference - $floor(reference + 0.5);
+      for (int i = 0; i < 16 && first + i < instants.size(); i++) begin
+        real position;
+        position = truth_position(g, instants[first+i]);
+        position = position - $floor(position + 0.5);
+        truth += (position - $floor(position - reference + 0.5)) / 16.0;
+      end
+      $display("fit %0d: window at T %0d usable %0d e %0.4f truth %0.4f", g, first,
+               dut.u_fit.u_angle.o_usable, real'(dut.u_fit.u_angle.o_error) / 65536.0, truth);
+    end
+    if (dut.u_fit.u_line.o_valid) begin
+      $display("fit %0d: n %0d phi %0.4f correct %0d dc %0.4f slope %0.6f", g,
+               dut.u_fit.u_line.o_count, real'(dut.u_fit.u_line.o_phase) / 65536.0,
+               dut.u_fit.u_line.o_correct, real'(dut.u_fit.u_line.o_move) / 65536.0,
+               real'(dut.u_fit.u_line.o_slope) / 2.0 ** 32);
+    end
+    if (dut.u_fit.o_move_load) begin
+      $display("fit %0d: move %0.4f samples at T %0d", g, real'(dut.u_fit.o_move) / 2.0 ** 28,
+               instants.size());
     end
   endtask
 
