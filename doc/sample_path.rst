@@ -93,7 +93,7 @@ Horner, stage 2   Q13.2, 16 bits          Truncated
 Horner, stage 3   Integer, tsamp_t        Rounded, saturated
 MM lane product   23 bits                 y * yhat, two a lane
 Phase error probe lane sum / 256          Saturated to 16 bits
-Fit tone sums     18 bits signed          Exact
+Fit tone sums     15 bits signed          Exact
 Fit phase e, d    Q0.16 of T              Wrap to -0.5 .. 0.5 T
 Fit phase phi     Q4.16 of T              Unwrapped
 Fit sums S0, S1   Q9.16, Q14.16 of T      Exact
@@ -376,7 +376,7 @@ interpolator output into the 1/(4T) tone sums
    Q    = sum of y(x) with q(x) = 1   less the sum of y(x) with q(x) = 3
 
 where k(x) is the number of T-instants that the fit has skipped up to and
-including the block of T-sample x (see Corrections). The sums are exact, 18
+including the block of T-sample x (see Corrections). The sums are exact, 15
 bits signed. They cancel a DC offset, and a gain change only scales them, so
 the fit can start with the first T-samples of the gate.
 
@@ -391,11 +391,11 @@ With a = max(x, y) and b = min(x, y), a window is usable when a >= 128. A
 window with a below 128 (an erased or missing preamble) enters no sum and is
 followed by no correction.
 
-a and b are shifted left together until a has its top bit at bit 17. The
-arctangent table is indexed by bits 16 to 12 of the shifted a (ia, 5 bits)
-and bits 17 to 11 of the shifted b (ib, 7 bits), 4,096 entries. An entry
-holds, for the cell centre a_c = (2^17 + (ia + 0.5) 2^12) / 2^18 and
-b_c = min((ib + 0.5) 2^11 / 2^18, a_c),
+a and b are shifted left together until a has its top bit at bit 14. The
+arctangent table is indexed by bits 13 to 9 of the shifted a (ia, 5 bits)
+and bits 14 to 8 of the shifted b (ib, 7 bits), 4,096 entries. An entry
+holds, for the cell centre a_c = (2^14 + (ia + 0.5) 2^9) / 2^15 and
+b_c = min((ib + 0.5) 2^8 / 2^15, a_c),
 
 .. code-block:: text
 

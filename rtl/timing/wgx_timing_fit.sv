@@ -37,7 +37,7 @@ module wgx_timing_fit
 );
 
   localparam int POS_W = 5;
-  localparam int IQ_W = 18;
+  localparam int IQ_W = 15;
   localparam int E_W = 16;
   localparam int RECIP_Q_W = 22;
   localparam int REACH_W = 27;
@@ -241,8 +241,13 @@ module wgx_timing_fit
     drift_r <= DRIFT_W'(drift_sum >>> (STEP_FRAC_W - 24));
   end
 
-  // 8 / nco_step^2, Q3.20
-  wgx_timing_fit_mac #(
+  // 8 / nco_step^2, Q3.20, over two cycles at the gate start
+  logic [2*RECIP_Q_W-1:0] gain_sum;
+  logic [2*RECIP_Q_W-1:0] gain_carry;
+  logic [2*RECIP_Q_W-1:0] gain_sum_r;
+  logic [2*RECIP_Q_W-1:0] gain_carry_r;
+
+  wgx_booth_mul #(
       .A_W(RECIP_Q_W),
       .B_W(RECIP_Q_W),
       .P_W(2 * RECIP_Q_W)
@@ -250,7 +255,22 @@ module wgx_timing_fit
       .i_a     (recip),
       .i_b     (recip),
       .i_addend('0),
-      .o_total (gain_product)
+      .o_sum   (gain_sum),
+      .o_carry (gain_carry)
+  );
+
+  always_ff @(posedge i_clk) begin
+    gain_sum_r   <= gain_sum;
+    gain_carry_r <= gain_carry;
+  end
+
+  wgx_add_fast #(
+      .WIDTH(2 * RECIP_Q_W)
+  ) u_gain_add (
+      .i_a    (gain_sum_r),
+      .i_b    (gain_carry_r),
+      .i_carry(1'b0),
+      .o_sum  (gain_product)
   );
 
   always_ff @(posedge i_clk) begin

@@ -6,7 +6,7 @@ module wgx_timing_fit_angle
   import wgx_pkg::*;
   import wgx_timing_fit_pkg::*;
 #(
-    parameter int IQ_W = 18,
+    parameter int IQ_W = 15,
     parameter int E_W  = 16
 ) (
     input  logic                   i_clk,

@@ -29,10 +29,11 @@ module wgx_timing_fit_line
     input  logic                      i_usable,
     input  logic signed [    E_W-1:0] i_error,
     input  logic        [    E_W-1:0] i_window_mean,
-    input  logic        [    E_W-1:0] i_ref,
     input  logic        [    E_W-1:0] i_inflight,
     input  logic signed [DRIFT_W-1:0] i_drift,
     input  logic signed [ GAIN_W-1:0] i_drift_gain,
+    // cycle 4
+    input  logic        [    E_W-1:0] i_ref,
     // cycle 4, registered at its end
     output logic                      o_valid,
     output logic                      o_correct,
@@ -102,7 +103,14 @@ module wgx_timing_fit_line
   logic signed [ K_W-1:0] e_r;
   logic signed [ K_W-1:0] wb_r;
 
-  assign row = FIT_CONST[count_r];
+  // The row is read a cycle ahead with the count as it stands after the
+  // window in cycle 3, which keeps the table off the multiply's path.
+  always_ff @(posedge i_clk) begin
+    logic [POS_W-1:0] count_next;
+    count_next = count_r;
+    if (i_valid && i_usable && count_r != POS_W'(FIT_WINDOWS - 1)) count_next = count_r + 1'b1;
+    row <= FIT_CONST[count_next];
+  end
 
   // A = A0 + r C, with r in 1/16 T-samples and C per T-sample
   wgx_timing_fit_mac #(
@@ -323,10 +331,11 @@ module wgx_timing_fit_line
     slope_carry_r <= slope_carry;
   end
 
-  // Negated correction in force at the predicted T-sample, modulo 1 T:
+  // Negated correction in force at the predicted T-sample, modulo 1 T, less
+  // the reference -c(x_r), which arrives in cycle 4:
   // -c_f = -c(x_r) + (sum of step - nco_step over cycles 0 to 5) 8 / nco_step^2
   // - corrections in flight
-  assign force_addend = $signed(i_ref) - $signed(i_inflight);
+  assign force_addend = -$signed(i_inflight);
 
   wgx_timing_fit_mac #(
       .A_W(GAIN_W),
@@ -381,10 +390,10 @@ module wgx_timing_fit_line
   );
 
   wgx_csa_tree #(
-      .ROWS (4),
+      .ROWS (5),
       .WIDTH(V_W)
   ) u_value_total (
-      .i_rows ({value_step, value_sum_r, value_carry_r}),
+      .i_rows ({V_W'(i_ref) << (V_W - 2 - E_W), value_step, value_sum_r, value_carry_r}),
       .o_sum  (value_total_sum),
       .o_carry(value_total_carry)
   );

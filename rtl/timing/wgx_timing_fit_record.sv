@@ -161,21 +161,45 @@ module wgx_timing_fit_record
   // -------------------------------------------------------------------------
   // Reference: fraction of -c at the first T-instant of the block
   // -------------------------------------------------------------------------
-  logic signed [G_W+RECIP_Q_W-1:0] ref_product;
+  // Booth rows and carry-save tree in one cycle, carry-propagate add in the
+  // next, so the reference leaves in cycle 4 of a window whose cycle 0 it
+  // describes.
+  localparam int REF_W = G_W + RECIP_Q_W;
 
-  wgx_timing_fit_mac #(
+  logic [REF_W-1:0] ref_sum;
+  logic [REF_W-1:0] ref_carry;
+  logic [REF_W-1:0] ref_sum_r;
+  logic [REF_W-1:0] ref_carry_r;
+  logic [REF_W-1:0] ref_total;
+
+  wgx_booth_mul #(
       .A_W(G_W),
       .B_W(RECIP_Q_W),
-      .P_W(G_W + RECIP_Q_W)
+      .P_W(REF_W)
   ) u_ref (
       .i_a     (g_r),
       .i_b     (recip_r),
       .i_addend('0),
-      .o_total (ref_product)
+      .o_sum   (ref_sum),
+      .o_carry (ref_carry)
   );
 
   always_ff @(posedge i_clk) begin
-    o_ref <= ref_product[39-:C_W];
+    ref_sum_r   <= ref_sum;
+    ref_carry_r <= ref_carry;
+  end
+
+  wgx_add_fast #(
+      .WIDTH(REF_W)
+  ) u_ref_add (
+      .i_a    (ref_sum_r),
+      .i_b    (ref_carry_r),
+      .i_carry(1'b0),
+      .o_sum  (ref_total)
+  );
+
+  always_ff @(posedge i_clk) begin
+    o_ref <= ref_total[39-:C_W];
   end
 
   // -------------------------------------------------------------------------
@@ -260,26 +284,56 @@ module wgx_timing_fit_record
     end
   end
 
-  // Fraction of the window's mean of -c: sum * recip / 16
-  logic signed [WIN_W+RECIP_Q_W-1:0] mean_product;
+  // Fraction of the window's mean of -c: sum * recip / 16, in carry-save
+  // form in one cycle and added in the next, ready by cycle 2
+  localparam int MEAN_W = WIN_W + RECIP_Q_W;
 
-  wgx_timing_fit_mac #(
+  logic [MEAN_W-1:0] mean_sum;
+  logic [MEAN_W-1:0] mean_carry;
+  logic [MEAN_W-1:0] mean_sum_r;
+  logic [MEAN_W-1:0] mean_carry_r;
+  logic [MEAN_W-1:0] mean_total;
+  logic              mean_valid_r;
+  logic              mean_parity_r;
+
+  wgx_booth_mul #(
       .A_W(WIN_W),
       .B_W(RECIP_Q_W),
-      .P_W(WIN_W + RECIP_Q_W)
+      .P_W(MEAN_W)
   ) u_mean (
       .i_a     (window_r),
       .i_b     (recip_r),
       .i_addend('0),
-      .o_total (mean_product)
+      .o_sum   (mean_sum),
+      .o_carry (mean_carry)
+  );
+
+  always_ff @(posedge i_clk) begin
+    mean_sum_r    <= mean_sum;
+    mean_carry_r  <= mean_carry;
+    mean_parity_r <= window_parity_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) mean_valid_r <= 1'b0;
+    else mean_valid_r <= window_valid_r;
+  end
+
+  wgx_add_fast #(
+      .WIDTH(MEAN_W)
+  ) u_mean_add (
+      .i_a    (mean_sum_r),
+      .i_b    (mean_carry_r),
+      .i_carry(1'b0),
+      .o_sum  (mean_total)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_window_mean[0] <= '0;
       o_window_mean[1] <= '0;
-    end else if (window_valid_r) begin
-      o_window_mean[window_parity_r] <= mean_product[43-:C_W];
+    end else if (mean_valid_r) begin
+      o_window_mean[mean_parity_r] <= mean_total[43-:C_W];
     end
   end
 

@@ -6,7 +6,7 @@ module wgx_timing_fit_sums
   import wgx_pkg::*;
 #(
     parameter int INDEX_W = 16,
-    parameter int IQ_W    = 18,
+    parameter int IQ_W    = 15,
     parameter int POS_W   = 5
 ) (
     input  logic                                 i_clk,
