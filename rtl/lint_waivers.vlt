@@ -58,11 +58,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing.sv" -match "*'i_fe'*"
 // are dropped by design after range limits or a modulo-T wrap
 lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wgx_frontend.sv" -match "*'dc_step'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wgx_frontend.sv" -match "*'agc_step'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_zps.sv" -match "*'angle_error'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_zps.sv" -match "*'sp_norm'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_zps.sv" -match "*'i_period'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_angle.sv" -match "*'sum_norm'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_angle.sv" -match "*'atan_value'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing.sv" -match "*'nco_period'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit.sv" -match "*'i_length'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit_angle.sv" -match "*_norm'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit_angle.sv" -match "*'signed_error'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit_line.sv" -match "*_total'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit_record.sv" -match "*_total'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit_record.sv" -match "*'normal'*"
 
 // Top level
 // The timing probe and the aligned streams feed capture and the averager, which are not in this build

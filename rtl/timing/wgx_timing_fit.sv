@@ -48,9 +48,10 @@ module wgx_timing_fit
   localparam int TP_W = TGT_W + 2;
   localparam int TP_PROD_W = TP_W + 7;
 
-  logic busy_r;
-  logic ending_r;
-  logic fresh;
+  logic                  busy_r;
+  logic                  ending_r;
+  logic                  fresh;
+  logic signed [E_W-1:0] line_move;
 
   // The slope is clipped at the integrator's limit, 2^-9 + 2^-12 in
   // Q0.32 of T per T-sample.
@@ -288,12 +289,9 @@ module wgx_timing_fit
   // -------------------------------------------------------------------------
   // Line
   // -------------------------------------------------------------------------
-  logic                    line_valid;
-  logic                    line_correct;
-  logic signed [  E_W-1:0] line_move;
-  logic signed [     33:0] line_slope;
-  logic signed [     19:0] line_phase;
-  logic        [POS_W-1:0] line_count;
+  logic               line_valid;
+  logic               line_correct;
+  logic signed [33:0] line_slope;
 
   wgx_timing_fit_line #(
       .INDEX_W(INDEX_W),
@@ -310,7 +308,6 @@ module wgx_timing_fit
       .i_reach      (reach),
       .i_last       (window_last),
       .i_index      (i_index_next),
-      .i_complete   (complete),
       .i_window     (window),
       .i_valid      (angle_valid),
       .i_usable     (angle_usable),
@@ -323,9 +320,7 @@ module wgx_timing_fit
       .o_valid      (line_valid),
       .o_correct    (line_correct),
       .o_move       (line_move),
-      .o_slope      (line_slope),
-      .o_phase      (line_phase),
-      .o_count      (line_count)
+      .o_slope      (line_slope)
   );
 
   // -------------------------------------------------------------------------

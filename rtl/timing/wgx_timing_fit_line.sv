@@ -22,7 +22,6 @@ module wgx_timing_fit_line
     input  logic                      i_last,
     input  logic        [INDEX_W-1:0] i_index,
     // cycle 1
-    input  logic                      i_complete,
     input  logic        [  POS_W-1:0] i_window,
     // cycle 3
     input  logic                      i_valid,
@@ -38,9 +37,7 @@ module wgx_timing_fit_line
     output logic                      o_valid,
     output logic                      o_correct,
     output logic signed [    E_W-1:0] o_move,
-    output logic signed [       33:0] o_slope,
-    output logic signed [       19:0] o_phase,
-    output logic        [  POS_W-1:0] o_count
+    output logic signed [       33:0] o_slope
 );
 
   localparam int K_W = FIT_CONST_W;
@@ -61,7 +58,6 @@ module wgx_timing_fit_line
   // r = x_r + 48 / nco_step - (fit_start + 16 w + 7.5), in 1/16 T-samples
   logic        [INDEX_W-1:0] index_r;
   logic signed [    R_W-1:0] distance_r;
-  logic                      complete_r;
   logic        [  POS_W-1:0] count_r;
 
   always_ff @(posedge i_clk) begin
@@ -84,10 +80,6 @@ module wgx_timing_fit_line
     else distance_r <= R_W'(distance);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) complete_r <= 1'b0;
-    else complete_r <= i_complete;
-  end
 
   // -------------------------------------------------------------------------
   // Cycle 2: constants for n = count + 1 windows at that distance
@@ -170,8 +162,6 @@ module wgx_timing_fit_line
   logic signed [ S1_W-1:0]          j_phi_r;
   logic signed [  K_W-1:0]          w_step_r;
   logic signed [  K_W-1:0]          wb_step_r;
-  logic        [      3:0][V_W-1:0] value_rows;
-  logic        [      3:0][B_W-1:0] slope_rows;
   logic        [  V_W-1:0]          value_sum;
   logic        [  V_W-1:0]          value_carry;
   logic        [  B_W-1:0]          slope_sum;
@@ -223,7 +213,7 @@ module wgx_timing_fit_line
       .P_W(S1_W)
   ) u_j_phi (
       .i_a     (phi_r),
-      .i_b     ($signed({1'b0, count_r})),
+      .i_b     ($signed({2'b00, count_r})),
       .i_addend('0),
       .o_total (j_phi)
   );
@@ -460,12 +450,10 @@ module wgx_timing_fit_line
   end
 
   always_ff @(posedge i_clk) begin
-    o_move  <= value_total[V_W-3-:E_W];
-    o_slope <= 34'(slope_total[B_W-1:B_W-34]);
+    o_move  <= value_total[FIT_VALUE_FRAC+E_W-1-:E_W];
+    o_slope <= 34'(slope_total[B_W-1:FIT_SLOPE_FRAC+E_W-32]);
   end
 
-  assign o_phase = phi_r;
-  assign o_count = count_r;
 
   // -------------------------------------------------------------------------
   // Assertions

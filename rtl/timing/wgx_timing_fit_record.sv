@@ -155,7 +155,7 @@ module wgx_timing_fit_record
 
   always_ff @(posedge i_clk) begin
     g_r     <= G_W'(first_g >>> G_DROP);
-    delta_r <= DELTA_W'((multiple_r - CAND_W'({4'b0000, i_step})) >>> G_DROP);
+    delta_r <= DELTA_W'($signed(multiple_r - CAND_W'({4'b0000, i_step})) >>> G_DROP);
   end
 
   // -------------------------------------------------------------------------

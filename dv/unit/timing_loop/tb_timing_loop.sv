@@ -992,7 +992,7 @@ module tb;
     end
     if (dut.u_fit.u_line.o_valid) begin
       $display("fit %0d: n %0d phi %0.4f correct %0d dc %0.4f slope %0.6f", g,
-               dut.u_fit.u_line.o_count, real'(dut.u_fit.u_line.o_phase) / 65536.0,
+               dut.u_fit.u_line.count_r, real'(dut.u_fit.u_line.phi_r) / 65536.0,
                dut.u_fit.u_line.o_correct, real'(dut.u_fit.u_line.o_move) / 65536.0,
                real'(dut.u_fit.u_line.o_slope) / 2.0 ** 32);
     end
