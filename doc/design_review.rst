@@ -274,14 +274,70 @@ engines themselves.
        quarter changing mid-gate); averager_banks; timing_loop (pass tag of
        every offset sample)
 
+Review of the Least-Squares Acquisition
+=======================================
+
+The zero-phase start that fits a line over the preamble and corrects the NCO
+after every window was reviewed by working cases through its plan before it
+was built. The table lists the findings that concern the timing unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R18
+     - At 3.6 Gb/s with a starting phase error of +0.35 T the third window
+       asks for c = -0.35 T while P = 0.15 T. A clamp of P + c at zero applies
+       only -0.15 T, and a fit that records the correction it asked for puts
+       every later phi(j) 0.20 T low, about 0.12 T of phase error at T-sample
+       300. A slope beyond the integrator's limit does the same to the
+       frequency.
+     - High
+     - A correction that would leave P below zero is applied as c + T, which
+       skips one preamble T-instant and advances the tone index by one. The
+       slope is clipped at the integrator's limit. The correction in force is
+       read back from the NCO's phase, block count and T-sample index, so
+       every later phi(j) holds what the NCO applied.
+     - timing_residual_sweep (216 gates with random starting phases at 1.92,
+       2.7 and 3.6 Gb/s and offsets of 0 and +-0.2 %); timing_loop (T-sample
+       count less the skipped T-instants); the fit's starting-phase sweep in
+       the timing_fit unit tests
+   * - R19
+     - The plan counted eight cycles from a window's last T-sample to its
+       correction, but a correction written into P first moves T-samples
+       four cycles later, and the formulas as written took about ten
+       dependent stages. At 14 cycles the line's error at T-sample 288 is
+       worse than that of the two-window start.
+     - High
+     - The span is counted to the first moved T-sample and held at ten
+       cycles: tone sums at the interpolator output, one arctangent table
+       on the normalized phasor, the line's parts from the sums of the
+       earlier windows formed while the window's phase is computed, and one
+       multiply-add for the window's own phase step.
+     - timing_residual_sweep; timing_phase_sweep; the span measured in
+       cycles by the timing_fit unit tests
+   * - R20
+     - At 3.6 Gb/s a window lasts 2.13 cycles and a correction arrives at
+       every window, so most windows see two corrections. Adding back either
+       whole value is wrong by up to 0.22 T for a window split 10 to 6.
+     - Medium
+     - The add-back is the mean of the correction in force over the
+       window's 16 T-samples, each T-sample's own value read back from the
+       NCO, which weights every correction by the count it moved.
+     - timing_residual_sweep; the comparison of phi(j) with the model on a
+       noise-free preamble in the timing_fit unit tests
+
 State of the Covering Tests
 ===========================
 
 The table gives the state of every test and proof named above on the
 sources of this release, from one run of the CI command, and the make
-target that runs each. timing_phase_sweep and timing_residual_sweep are
-known failures of this release, listed with their figures in the README's
-known issues.
+target that runs each.
 
 .. list-table::
    :header-rows: 1

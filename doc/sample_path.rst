@@ -631,9 +631,9 @@ where stated, with a stand-in equalizer fitted to it at its sampling phase.
 Each of two stimulus seeds runs 1.92 and 3.6 Gb/s at -0.2 %, 0 and +0.2 %,
 and 2.56 and 3.0 Gb/s at opposite offsets of 0.2 %. One of the seeds leaves
 about 8 % of the cycles without samples. The test also requires the number
-of T-samples to match, within one, the number of the target's sampling
-instants inside the gate, and no T-sample to be dropped or repeated after the
-zero-phase start. The table includes the six gates that come before the
+of T-samples and of the T-instants that the fit skipped to match, within
+one, the number of the target's sampling instants inside the gate, and no
+T-sample to be dropped or repeated after the zero-phase start. The table includes the six gates that come before the
 sweep, one of them on PR4, four gates with a 600-bit preamble after it, and
 a noise-free average gate on PR4.
 
@@ -645,10 +645,10 @@ readback at the target's sampling instants.
 ============ ======= =============== ===============
 Rate         Gates   Residual max    Gates failed
 ============ ======= =============== ===============
-1.92 Gb/s    12      0.023 T         0
-2.56 Gb/s    2       0.020 T         0
-3.0 Gb/s     3       0.020 T         0
-3.6 Gb/s     10      0.028 T         0
+1.92 Gb/s    12      0.022 T         0
+2.56 Gb/s    2       0.019 T         0
+3.0 Gb/s     3       0.013 T         0
+3.6 Gb/s     10      0.024 T         0
 ============ ======= =============== ===============
 
 ================= ========= ================================
@@ -656,98 +656,35 @@ Preamble gate     Target    Phase off the target's pattern
 ================= ========= ================================
 3.6 Gb/s          EPR4      0.002 T
 3.0 Gb/s          EPR4      0.002 T
-1.92 Gb/s         PR4       0.013 T
-3.6 Gb/s          PR4       0.013 T
+1.92 Gb/s         PR4       0.001 T
+3.6 Gb/s          PR4       0.012 T
 ================= ========= ================================
 
-The check starts with the T-samples that leave the NCO after the zero-phase
-start ends. The first block of them lies before the exact load, so with the
-exact load alone it was taken at the free-running phase, which put the
-3.6 Gb/s gates at 0.013 T (EPR4) and 0.018 T (PR4). The early load has moved
-it.
+The figures are those of the Verilator run of make test-unit with the
+reset values of the register table. The R1 gate at 1.92 Gb/s runs on PR4,
+whose T-instants lie at the bit centres and so on the block boundaries at
+T = 2.0, and its loop met the clamp of C_0 in three corrections. The
+two-window start had met it in the loads on EPR4, which the fit no longer
+makes there.
 
 The unit test timing_phase_sweep runs the same stimulus on two further
-seeds. The 2.56 Gb/s + 0.2 % gate of seed 3, with cycles without samples,
-reached 0.029 T before the products of the zero-phase start took registered
-stages and reaches 0.033 T now, so the test fails on it. The worst group is
-the first checked group, 51 T-samples after the exact load. With the exact
-load one cycle later the gate reached 0.0325 T, and with the load back in
-its former cycle it reaches 0.0330 T, so the cycle of the load is not the
-cause. The test stops at this gate, and the table gives the figures of the
-21 gates run up to it.
+seeds. The two-window start failed it on the 2.56 Gb/s + 0.2 % gate of seed
+3 at 0.033 T and stopped there. The table gives the figures of the fit,
+which runs all 27 gates.
 
 ============ ================= ===================
 Rate         Worst residual    Gates above 0.03 T
 ============ ================= ===================
-1.92 Gb/s    0.025 T           0 of 10
-2.56 Gb/s    0.033 T           1 of 2
-3.0 Gb/s     0.008 T           0 of 1
-3.6 Gb/s     0.028 T           0 of 8
+1.92 Gb/s    0.023 T           0 of 12
+2.56 Gb/s    0.015 T           0 of 2
+3.0 Gb/s     0.015 T           0 of 3
+3.6 Gb/s     0.019 T           0 of 10
 ============ ================= ===================
 
-The margin of both tests is of the order of the noise, and no change of
-this design removes its cause. The gate of
-timing_loop at 3.6 Gb/s + 0.2 % that reached 0.033 T with full-width Horner
-results reaches 0.027 T now. Only the Horner truncation of the Synthesis
-section moved it, through the noise of the T-samples. With the two Horner
-results rounded instead, the same gate reaches 0.033 T again and the test
-fails on it.
-
-The error of such a gate is the noise of the zero-phase start. The phase
-after the load is e2 + nu (t - t2), where t2 is the centre of the second
-window, so the errors of e1 and e2 reach the checked groups magnified by
-the extrapolation from T-sample 128 to T-sample 300 and beyond. The drift
-from two 48 T windows 96 T apart has a noise of about 7e-5 T per T-sample at
-this SNR. With full-width Horner results, on the eight seeds of the table
-below, the mean of the first group after the load had an rms of 0.012 T at
-3.6 Gb/s and 0.011 T at 1.92 Gb/s in the gates without cycles without
-samples, with no bias by rate or offset. The loop cannot take such an error
-out before the first checked group, because its proportional time constant
-at 3.6 Gb/s is about 300 T and is held there by the twelve cycles of
-latency. A wider loop is worse. kp_acq 5 from the load to T-sample 512 put
-12 of 43 gates above 0.03 T on seeds 4 to 7, against 3 with the reset
-values.
-
-The windows must end by T-sample 152 at the reset values, because the
-arithmetic from the end of the second window to the exact load takes fifteen
-cycles (about 112 T at 3.6 Gb/s), and the exact load must land at the start of the
-first checked group at T-sample 276. A functional copy of the unit, with the drift, load
-and preload arithmetic made combinational so that the load lands two cycles
-earlier, was run on the stimulus of timing_loop and on the two runs of the
-table below, 113 gates in all. It is not a design that meets 480 MHz, only a
-measure of what a shorter arithmetic would give. With zps_spacing 96 it put
-5 gates above 0.03 T, and with zps_spacing 110, which the two cycles make
-room for, also 5, the same count as the present design. For the residual
-phase, a shorter arithmetic with a wider spacing gains nothing. A real
-margin needs windows that reach much further into the preamble, and with it
-a later first checked group or a longer preamble than the requirement gives.
-
-The same stimulus on eight further seeds was run outside the test suite. The
-table compares full-width Horner results and truncated ones, both with the
-exact load alone, with the present design, which truncates and adds the
-early load. None of them meets the target in every gate. Over these 86
-gates the early load moved the residual max of single gates by up to
-0.007 T in either direction, and its mean by less than 0.0001 T.
-
-=========== =========================== ==================== ============================
-Seeds       Design                      Gates above 0.03 T   Worst residual
-=========== =========================== ==================== ============================
-4 to 7      Full width, exact load      3 of 43              0.035 T (2.56 Gb/s)
-4 to 7      Truncated, exact load       3 of 43              0.035 T (2.56 Gb/s)
-4 to 7      Truncated, early load       3 of 43              0.036 T (2.56 Gb/s)
-2, 3, 8, 9  Full width, exact load      1 of 43              0.072 T (3.6 Gb/s, 0 %)
-2, 3, 8, 9  Truncated, exact load       2 of 43              0.072 T (3.6 Gb/s, 0 %)
-2, 3, 8, 9  Truncated, early load       2 of 43              0.072 T (3.6 Gb/s, 0 %)
-=========== =========================== ==================== ============================
-
-The gate of 0.072 T read a drift of 2.5e-4 T per T-sample on a channel
-without offset, and the zero-phase start then loaded 0.055 T off. The same
-gate without noise, with the same cycles without samples, read 2.3e-5 T per
-T-sample and stayed within 0.008 T, so the cycles without samples do not
-bias the estimate, and the gate lies in the tail of the noise.
-
-The unit test prints the group means around the load of every gate with the
-plusarg +trace.
+The unit test prints the group means around the end of the fit of every
+gate with the plusarg +trace, and every window of the fit with +fit_trace:
+its sampling error against the mean error of its T-samples, phi(j), the
+correction and slope of the line and each move that enters the NCO.
 
 Residual Phase Sweep
 --------------------
@@ -756,137 +693,46 @@ The unit test timing_residual_sweep runs the measure of timing_loop, at the
 same noise, on seeds 101 to 124. Each seed gives one gate of 1,250 data bits
 at 1.92, 2.7 and 3.6 Gb/s and -0.2 %, 0 and +0.2 %, and odd seeds leave
 about 8 % of the cycles without samples. The test fails when any gate has a
-group above 0.03 T. The table gives its figures.
+group above 0.03 T. The table gives the Verilator run of make test-unit,
+with the rms over the gates of each row of the gate's residual max.
 
-============ ======== ====== =============== ===================
-Rate         Offset   Gates  Worst residual  Gates above 0.03 T
-============ ======== ====== =============== ===================
-1.92 Gb/s    -0.2 %   24     0.018 T         0
-1.92 Gb/s    0        24     0.027 T         0
-1.92 Gb/s    +0.2 %   24     0.024 T         0
-2.7 Gb/s     -0.2 %   24     0.044 T         1
-2.7 Gb/s     0        24     0.038 T         1
-2.7 Gb/s     +0.2 %   24     0.044 T         1
-3.6 Gb/s     -0.2 %   24     0.045 T         4
-3.6 Gb/s     0        24     0.040 T         4
-3.6 Gb/s     +0.2 %   24     0.074 T         4
-============ ======== ====== =============== ===================
+============ ======== ====== =============== =============== ===================
+Rate         Offset   Gates  Worst residual  Rms of the max  Gates above 0.03 T
+============ ======== ====== =============== =============== ===================
+1.92 Gb/s    -0.2 %   24     0.020 T         0.013 T         0
+1.92 Gb/s    0        24     0.025 T         0.015 T         0
+1.92 Gb/s    +0.2 %   24     0.022 T         0.013 T         0
+2.7 Gb/s     -0.2 %   24     0.023 T         0.014 T         0
+2.7 Gb/s     0        24     0.022 T         0.015 T         0
+2.7 Gb/s     +0.2 %   24     0.020 T         0.015 T         0
+3.6 Gb/s     -0.2 %   24     0.022 T         0.014 T         0
+3.6 Gb/s     0        24     0.020 T         0.013 T         0
+3.6 Gb/s     +0.2 %   24     0.022 T         0.015 T         0
+============ ======== ====== =============== =============== ===================
 
-The test fails on 15 of its 216 gates, and no gate slips. With a fixed
-count of four blocks in n it failed on 19, and with the exact load one cycle
-later also on 19, two of them at 1.92 Gb/s and 12 at 3.6 Gb/s. The design
-before the changes of the zero-phase start section, run on the same
-stimulus, failed on 21 of them. The correction of the early phase for a wrap of
-e2 - e1 lowered the mean residual maximum of the 3.6 Gb/s - 0.2 % gates
-from 0.026 T to 0.020 T. The failing gates are those of the noise of the
-zero-phase start described above, so the target of 0.03 T within 300 T is
-not met at this SNR in about one gate in fourteen.
+No gate of the 216 passes 0.03 T, and no gate slips. The two-window start
+failed 15 of them, up to 0.074 T. The table gives the steps of the fit as
+they were built, on the same stimulus, each with the figures it gave.
 
-The error was split by rate with the group means of every gate at fixed
-T-samples. The loop starts 12 cycles after the exact load, at T-sample 360
-at 3.6 Gb/s, so every group up to there carries the load alone. The rms of
-the group means over the 72 gates of a rate was 0.015 T at T-sample 288 at
-2.7 Gb/s, and 0.018 T at T-sample 288 and 0.021 T at T-sample 352 at
-3.6 Gb/s, with means below 0.003 T. The worst group of every failing gate
-lies between T-samples 276 and 388. Between the load and the loop start the
-error of a failing gate grows by up to 0.003 T a group, which is the drift
-error of the preload. That error had an rms of 0.007 % of nco_step (7e-5 T
-a T-sample) and a maximum of 0.020 %. A floating-point model of the test's
-channel with ideal interpolation gives a phase noise of 0.0048 T for one
-48 T window, and the two-window extrapolation to T-sample 284 multiplies it
-by 3.1, to 0.015 T.
+============================================== ===================== ===============
+Version                                        Gates above 0.03 T    Worst residual
+============================================== ===================== ===============
+Skipped T-instants not counted in c(x)         48 of 216             0.47 T
+Correction in force carried by the newest      7 of 216              0.039 T
+slope over the six cycles
+Phase step weights of the next window's cycle  6 of 216              0.038 T
+Weights held for cycle 4, loop from the next   1 of 216              0.030 T
+cycle after the fit
+Loop from twelve cycles after the fit          0 of 216              0.025 T
+============================================== ===================== ===============
 
-The unit test prints, with the plusarg +zps_report, e1, e2 and the drift of
-each gate next to the mean error of the T-samples of each window, the true
-drift and the first checked group. The table gives the rms over the 72 gates
-of each rate of timing_residual_sweep. The columns without noise come from
-the same stimulus with the noise set to zero, which the test suite does not
-run. The load error is the first checked group less the error that e2 and
-the drift predict for it, which is what the load arithmetic adds.
+Without the twelve cycles the failing gates of timing_loop (2.56 Gb/s,
+0.034 T) and timing_phase_sweep (3.6 Gb/s, 0.033 T) ended the fit within
+0.01 T and then moved about 0.05 T in 100 T-samples. The proportional path
+acted on the errors in flight from the T-samples before the last
+corrections. Noise-free runs of the sweep stimulus on one seed, which the
+test suite does not make, left every gate within 0.007 T.
 
-========= ========== =========== =========== ========== =========== ===============
-Rate      e2 error   Drift error First group e2 error   Drift error Load error
-          with noise with noise  with noise  no noise   no noise    no noise, worst
-========= ========== =========== =========== ========== =========== ===============
-1.92 Gb/s 0.0053 T   8.4e-5      0.012 T     0.0027 T   1.7e-5      0.0081 T
-2.7 Gb/s  0.0053 T   6.8e-5      0.015 T     0.0018 T   2.8e-5      0.0028 T
-3.6 Gb/s  0.0053 T   8.0e-5      0.017 T     0.0016 T   2.7e-5      0.0020 T
-========= ========== =========== =========== ========== =========== ===============
-
-The drift errors are in T a T-sample. The noise of a window and of the drift
-agree with the floating-point model, so the two windows are used at their
-floor. With the fixed count of four blocks in n, the worst load error
-without noise was 0.023 T at 2.7 Gb/s and 0.017 T at 3.6 Gb/s, all of it in
-gates with cycles without samples at 0.2 % offset. At 1.92 Gb/s the loop
-starts near T-sample 260, ahead of the first checked group, so that group
-also holds the loop's first corrections and its load error is not that of
-the arithmetic alone.
-
-In the failing gate of timing_phase_sweep, e2 is 0.0157 T off and the drift
-1.2e-4 T a T-sample, which put the first checked group at -0.033 T. Without
-noise the same gate reads e2 0.0088 T off, the bias of the preamble's third
-harmonic that the quarter share leaves at T = 1.50 (see Zero-Phase Start).
-Forcing the share of the 2.56 Gb/s gates to 2/4 or 3/4 put this gate at
-0.017 T or 0.001 T, but moved the other 2.56 Gb/s gate from 0.003 T to
-0.010 T or 0.023 T. On the NCO's own mu pattern at T = 1.50, which starts
-each gate at mu = 0, the script's preamble model gives the shares 1/4 and
-2/4 worst errors of 0.0106 T and 0.0096 T, so the share was not changed.
-
-With the plusarg +true_drift the testbench holds the drift and the preload
-at the channel's true drift while the zero-phase start runs, so that only
-the errors of e1 and e2 reach the loads. The table compares that run, which
-the test suite does not make, with the design. Both simulators gave 0.0180 T
-for timing_phase_sweep.
-
-===================== ========================== ==========================
-Test                  Design                     True drift
-===================== ========================== ==========================
-timing_residual_sweep 15 of 216, worst 0.074 T   0 of 216, worst 0.028 T
-timing_phase_sweep    0.0330 T                   0.0180 T
-timing_slips_high     1 gate slips               No slip
-===================== ========================== ==========================
-
-The drift of the two windows therefore carries the whole shortfall of the
-three tests, and a design that meets them must measure the drift over a
-longer span than the 96 T between the windows.
-
-The exact load must land by T-sample 270 at 3.6 Gb/s and the early load
-before the sync mark at T-sample 256, so the second window cannot end after
-T-sample 152. Over T-samples 284 to 360, a least-squares line through any
-placement of two equal windows before T-sample 152 lowers the error by 6 %
-at best (windows of 52 T at 0 and 100), and a line through every T-sample
-from 8 to 152 by 6 % as well. Each cycle taken off the load path would let
-the windows end 7.5 T later and lower it by a further 6 to 8 %.
-
-A third window of 48 T, from T-sample 152 to 200 on the same accumulator as
-the first, was tried on the two-window loads. Its phase against the loaded
-line, d3 = e3 - e2 - nu * zps_len, gave a fine load of the phase and the
-integrator 6 to 12 cycles after the exact load. It lowered the rms of the
-group means after it from 0.021 T to 0.013 T at 3.6 Gb/s and the preload
-error from 0.0077 % to 0.0052 %, as the line through the three windows
-predicts. The fine load, however, lands at T-sample 308 at 3.6 Gb/s, after
-the first checked groups, and the errors in flight across it must be
-ignored for another loop latency, which starts the loop at T-sample 400
-instead of 360. The table gives the runs of this change and of a shorter
-loop blank, none of which was kept. These runs took the fixed count of four
-blocks in n.
-
-=============================================== ============== ======================
-Change                                          Residual sweep Other unit tests
-=============================================== ============== ======================
-Third window, gain of e1 and e3 alone           16 of 216      timing_loop fails,
-                                                               0.030 T at 2.56 Gb/s
-Third window, line through all three windows    13 of 216      timing_loop fails,
-                                                               0.042 T at 3.6 Gb/s
-Third window without the loop blank             32 of 216      timing_loop fails
-Third window, integrator only                   18 of 216      timing_slips_high
-                                                               still slips
-Loop blank after the early load only            22 of 216      11 of 72 at 3.6 Gb/s,
-                                                               10 of 72 at 2.7 Gb/s
-=============================================== ============== ======================
-
-The target therefore needs a shorter path from the second window to the
-loads or a longer preamble, and the present design keeps the two windows.
 
 Offset Stream and Pass
 ----------------------
@@ -956,9 +802,9 @@ The unit test timing_loop has options for slip runs, which the test suite
 does not use. gen.py --slips=SNR,GATES[,SEED[,RATE]] writes gates of 16,000
 data bits at PW50/T = 2.5 and 2.7 Gb/s unless RATE is given, with the noise
 set for the SNR of the stand-in equalizer at the ideal T-instants. The
-testbench option +drift_error=E adds E T per T-sample to the preload of the
-zero-phase start, with the sign alternating from gate to gate, which stands
-for a drift estimate that noise has put E off. +phase prints the phase of
+testbench option +drift_error=E adds E T per T-sample to every slope that
+the fit loads into the integrator, with the sign alternating from gate to
+gate, which stands for a final drift estimate that noise has put E off. +phase prints the phase of
 each gate in groups of 64 T. Such a run fails the checks of the test that
 its stimulus leaves out, and only its loop lines count.
 
@@ -1083,56 +929,27 @@ Slip Sweeps
 Three unit tests count slips at low SNR with gen.py --slip-sweep, in gates
 of 4,000 data bits at PW50/T = 2.5 on EPR4, and fail on any slip. The
 offset changes sign from gate to gate. timing_slips_drift adds a drift error
-of 7.5e-4 T per T-sample to the preload, with its sign alternating, the
-case that slipped in 2 of 60 gates of 16,000 bits with the gear (see the
-table above). The table gives the result.
+of 7.5e-4 T per T-sample to every slope that the fit loads, with its sign
+alternating, the case that slipped in 2 of 60 gates of 16,000 bits with the
+gear (see the table above). The table gives the Verilator run of make
+test-unit, with the largest residual max of a gate.
 
-================================== ===== ================ ===========
-Test                               Gates Offset           Slips
-================================== ===== ================ ===========
-timing_slips_low, 1.92 Gb/s, 12 dB 50    +-0.2 %          0
-timing_slips_high, 3.6 Gb/s, 12 dB 50    +-0.2 %          1 gate
-timing_slips_drift, 2.7 Gb/s,      60    0                0
+================================== ===== ======== ===== ==============
+Test                               Gates Offset   Slips Worst residual
+================================== ===== ======== ===== ==============
+timing_slips_low, 1.92 Gb/s, 12 dB 50    +-0.2 %  0     0.13 T
+timing_slips_high, 3.6 Gb/s, 12 dB 50    +-0.2 %  0     0.14 T
+timing_slips_drift, 2.7 Gb/s,      60    0        0     0.20 T
 13 dB, drift error 7.5e-4
-================================== ===== ================ ===========
+================================== ===== ======== ===== ==============
 
-The slipping gate of timing_slips_high (seed 32, -0.2 %) slips three times
-and reaches 0.49 T near T-sample 3,810 (five times near T-sample 850 with
-the exact load one cycle later), so timing_slips_high fails. The gates are a
-quarter of the length of the slip runs above, so slips after about T-sample
-4,300 are not counted.
-
-The trace of that gate shows the drift case of the Loop Slips section. The
-preload set the integrator to 0.137 % of nco_step against the 0.200 % of the
-channel, a drift error of 6.3e-4 T a T-sample. At 12 dB the preload error of
-the 50 gates had an rms of 0.024 % and this gate had the largest, 2.6 times
-the rms. The phase left the loads 0.16 T early and reached 0.19 T by the
-loop start at T-sample 360. With the gear on, the phase still slid by 0.03
-to 0.07 T every 64 T-samples and passed 0.3 T near T-sample 680, while the
-integrator stayed between 0.124 % and 0.145 % for the rest of the gate. The
-phase then turned by about 8e-4 T a T-sample to the gate end. The gear
-doubles both gains, and the table lists the factors tried in its place,
-none of which removes the slip.
-
-=========================================== ================= ==================
-Change                                      timing_slips_high timing_slips_drift
-=========================================== ================= ==================
-None (design)                               1 gate            0, worst 0.22 T
-Integral gain times 4 in the gear           1 gate            0, worst 0.25 T
-Integral gain times 8 in the gear, 3.6 Gb/s 2 gates           0, worst 0.22 T
-Proportional gain times 4 in gear, 3.6 Gb/s 1 gate            0, worst 0.22 T
-Both gains times 4 in the gear, 3.6 Gb/s    3 gates           0, worst 0.22 T
-Proportional gain times 4 in the gear       1 gate            11 gates
-Third window of the residual sweep          1 gate (another)  0, worst 0.23 T
-=========================================== ================= ==================
-
-The loop at 3.6 Gb/s is bound by its latency of 90 T, so higher gains ring,
-and four times the proportional gain at every rate also slipped one gate of
-timing_slips_low. The third window lowers the rms of the integrator's drift
-error at 12 dB from 0.023 % to 0.020 % at T-sample 400, but its largest
-error moves to another gate and grows to 0.091 %. Clipping d3 to 0.04 T
-removed that slip, while 0.02 T and 0.06 T did not, so the clip was taken
-as a property of this seed and not kept.
+With the two-window start, gate 32 of timing_slips_high (-0.2 %) slipped
+three times. Its preload had left a drift error of 6.3e-4 T a T-sample, 2.6
+times the rms of that start at 12 dB, and the loop at 3.6 Gb/s, bound by
+its latency of 90 T, could not take it up with the gear. Larger gear factors
+and a third window were tried then and did not remove the slip. The fit
+measures the drift over every window of the preamble, and the gate no
+longer slips.
 
 SNR Floor
 ---------
@@ -1221,42 +1038,29 @@ shows.
 ============================= ==========================================
 Figure                        Value
 ============================= ==========================================
-Worst slack                   +69.6 ps
-Worst path                    first_negative_r to the drift sum (exact
-                              load)
-Next paths                    +76.4 ps turns product to residual_t_r,
-                              +81.1 ps role_r to the window sums, +94.4 ps
-                              main sub-filter output, +95.1 ps offset
-                              sub-filter total
-Cells                         100,491, of them 14,622 registers
+Worst slack                   +17.4 ps
+Worst path                    step_r through the normalization of the
+                              step into the reciprocal table (seed_r of
+                              the fit's record)
+Next paths                    +27.6 ps NCO index with the skip select,
+                              +56.0 ps o_index_next
+Cells                         126,511, of them 15,291 registers
 ============================= ==========================================
 
-The table is of the final sources, in which the exact load counts the
-blocks ahead of the NCO from their valid flags. That count has +413 ps of
-its own, and the run before it gave +33.0 ps on pick_second_r to the angle
-stage.
+The table is of the sources with the least-squares fit, from the make
+target synth with SYNTH_TOPS set to the timing unit. The first run of the
+fit met the clock by +12.4 ps on the window sums, and its corrections in
+the next runs missed it on three multiply-adds: the table row of the line
+constants read in the cycle of their multiply (-58.7 ps), the square of the
+reciprocal (-86.1 ps) and the reference and window mean products of the
+record (-53.4 ps and -78.6 ps). The row is now read a cycle ahead, and the
+three products take a second cycle, which they have to spare. The window
+sums then missed by -7.8 ps, and their width of 15 bits, the range of 16
+T-samples, closed it.
 
-Every product of the zero-phase start now ends in a register of its own
-(see Zero-Phase Start), from the Booth multiply-add and prefix adder of the
-common library. The drift and preload products that take e2 from the angle
-stage, with e1 in the addend, moved the exact load one cycle earlier. They
-added 1,667 cells and lowered the worst slack from +45.4 ps (integ_r to
-integ_r) to +33.0 ps, on a path that the change does not touch. A version
-that also took the early load one cycle earlier, by summing every
-whole-turn choice of D1 from the carry-save load while the turns are
-summed, passed timing_loop and missed by -145.7 ps from block_start_r to
-the NCO phase, so it was not kept. That path was not traced. Before
-that, the preload product had missed by -142.5 ps and the early load by
--38.5 ps. The loads leave the zero-phase start as
-moves of D, so that the loop filter does not negate them behind the early
-wrap (-21.5 ps before). The angle stage picks the window sum with a
-register of its own instead of the decode of the complete flags (-32.1 ps
-before). The target tap magnitudes of the slicer scale take a stage of
-their own (-0.3 ps before). The runs in between also missed by -61.2 ps on
-block_start_r to the NCO's offset select and by -14.0 ps on the NCO period
-to reach, paths that these changes do not touch and that met in the final
-run. The final run took the present NCO, sub-filter and Horner sources of
-the common arithmetic library.
+The two-window start that the fit replaces had met the clock by +69.6 ps
+with 100,491 cells, on its own drift sum. The fit adds about 26,000 cells,
+most of them in the eight multiplies of the line and the arctangent table.
 
 Before these changes the netlist missed by -21.6 ps at 0.97, on the path
 from u_nco.o_base_hot through the select into the first Horner stage, and met
@@ -1327,9 +1131,17 @@ to D three cycles after its block enters the slicer. With the repacker at
 its bound of three cycles and the equalizer at two, the loop latency is
 twelve cycles.
 
+The span of the fit was read from the trace of timing_loop at 3.6 Gb/s
+without cycles without samples. The last T-sample of a window left the unit
+in cycle 0 (o_window_last of the tone sums), the move entered D in cycle 6,
+and with the four cycles from D to the T-samples the first moved T-sample
+left in cycle 10, the first T-sample of the predicted position x_r + 48 /
+nco_step.
+
 The unit test reads signals inside the unit, because the ports do not show
-them: the NCO's valid, start, count, selects, mu, active and clamp flags for
-the T-instants, the zero-phase start's busy flag and load strobe, the loop filter's lane sum,
-and D of a second copy of the unit, which it forces for the latency check.
+them: the NCO's valid, start, count, selects, mu, active, clamp and skip
+flags for the T-instants, the fit's busy flag, windows, line and moves, the
+loop filter's lane sum, and D of a second copy of the unit, which it forces
+for the latency check.
 The residual phase at the ports will come from the capture unit's timing
 probe.
