@@ -93,16 +93,14 @@ or a proof under dv/formal. Section 3 gives the state of each of them.
      - At 3.6 Gb/s +0.2 % with the phase loaded from one zero-phase window
        and a 12-cycle loop, about 10 % of T remained at 300 T.
      - High
-     - Second zero-phase window reloads the phase extrapolated with the
-       measured frequency, which also preloads the integrator.
+     - A least-squares line through every window of the preamble corrects
+       the phase after each window and loads its slope into the integrator
+       (see R18 to R20, which replaced the second window).
      - tb.timing_low_slow, timing_low_fast, timing_high_slow and
-       timing_high_fast at the ports through the timing probe (worst
-       0.014 T); timing_loop (0 of 27 gates above 0.03 T, worst 0.028 T at
-       3.6 Gb/s); timing_phase_sweep (1 of 27 above 0.03 T, 0.0330 T at
-       2.56 Gb/s, a known failure); timing_residual_sweep (15 of 216 above
-       0.03 T, worst 0.074 T at 3.6 Gb/s, a known failure). The margin is
-       of the order of the zero-phase start's noise, so the target is not
-       met in every gate
+       timing_high_fast at the ports through the timing probe; timing_loop
+       (0 of 27 gates above 0.03 T, worst 0.024 T at 3.6 Gb/s);
+       timing_phase_sweep (0 of 27, worst 0.023 T at 1.92 Gb/s);
+       timing_residual_sweep (0 of 216, worst 0.025 T at 1.92 Gb/s)
    * - R9
      - Lane sum, gain, 32-bit integrator add and clamp in one stage took
        about 3.0 ns against 2.083 ns.
@@ -541,11 +539,11 @@ target that runs each.
      - ``make test-unit T=timing_loop``
    * - timing_phase_sweep
      - unit bench
-     - fails in both simulators (known failure, 0.0330 T on one gate)
+     - passes in both simulators
      - ``make test-unit T=timing_phase_sweep``
    * - timing_residual_sweep
      - unit bench
-     - fails in both simulators (known failure, 15 of 216 gates)
+     - passes in both simulators
      - ``make test-unit T=timing_residual_sweep``
    * - detector_stream
      - unit bench
