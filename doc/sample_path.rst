@@ -508,8 +508,15 @@ the step actually in force, because a new slope reaches the multiples three
 cycles after its phase correction, and a carry by the newest slope put the
 first corrections up to 0.08 T off. Dp is
 added to P in the first cycle with samples from cycle 6 on. P is never left
-negative: when P + Dp < 0 in that cycle, the NCO applies Dp + T (T the step
-of its multiples), which skips one preamble T-instant. The skipped instant
+negative by a move that lands on the windows: when P + Dp < 0 in that
+cycle, the NCO applies Dp + T (T the step of its multiples), which skips one
+preamble T-instant. A move is taken to land on the windows when the NCO's
+T-sample index in cycle 5, plus eight, lies below fit_start + 16 N. A later
+move, small once the line has settled, keeps the NCO's clamp of its first
+candidate at zero, as the loop's corrections do, so no T-instant of the
+sync mark is skipped. With skips allowed to the end of the fit, the
+top-level test gate_lengths lost the marks of two of its 16 gates at
+3.6 Gb/s, whose moves skipped T-samples 270 and 285. The skipped instant
 is not emitted, the T-sample index counts only emitted T-samples, and the
 tone index q of the later T-samples advances by one (k(x) above). The slope
 is clipped at the integrator's own limit, 2^-9 + 2^-12 of nco_step
@@ -1038,13 +1045,13 @@ shows.
 ============================= ==========================================
 Figure                        Value
 ============================= ==========================================
-Worst slack                   +17.4 ps
-Worst path                    step_r through the normalization of the
-                              step into the reciprocal table (seed_r of
-                              the fit's record)
-Next paths                    +27.6 ps NCO index with the skip select,
-                              +56.0 ps o_index_next
-Cells                         126,511, of them 15,291 registers
+Worst slack                   +40.4 ps
+Worst path                    rel_r of the tone sums through the lane
+                              masks into the count product of the
+                              record's window sums (part_g_r)
+Next paths                    +51.8 ps drift_r, +52.2 ps window_r of the
+                              record
+Cells                         125,530, of them 15,288 registers
 ============================= ==========================================
 
 The table is of the sources with the least-squares fit, from the make
@@ -1056,7 +1063,10 @@ reciprocal (-86.1 ps) and the reference and window mean products of the
 record (-53.4 ps and -78.6 ps). The row is now read a cycle ahead, and the
 three products take a second cycle, which they have to spare. The window
 sums then missed by -7.8 ps, and their width of 15 bits, the range of 16
-T-samples, closed it.
+T-samples, closed it at +17.4 ps. The limit of skips to the windows then
+left the line's cycle 4 at -57.0 ps and the record's g at -23.1 ps, paths
+it does not touch. Cycle 4 now adds only the top 22 bits of its sum, and g
+is summed in a carry-save tree from a skip step registered a cycle ahead.
 
 The two-window start that the fit replaces had met the clock by +69.6 ps
 with 100,491 cells, on its own drift sum. The fit adds about 26,000 cells,

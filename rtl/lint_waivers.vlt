@@ -62,7 +62,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing.sv" -match "*'nco_peri
 lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit.sv" -match "*'i_length'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit_angle.sv" -match "*_norm'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit_angle.sv" -match "*'signed_error'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit_line.sv" -match "*_total'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit_line.sv" -match "*_total*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit_record.sv" -match "*_total'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/timing/wgx_timing_fit_record.sv" -match "*'normal'*"
 

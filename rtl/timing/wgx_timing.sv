@@ -426,6 +426,7 @@ module wgx_timing
   // -------------------------------------------------------------------------
   logic                      fit_busy;
   logic                      fit_move_load;
+  logic                      fit_move_skip;
   logic signed [PHASE_W-1:0] fit_move;
   logic                      fit_slope_load;
   logic signed [ STEP_W-1:0] fit_slope;
@@ -455,6 +456,7 @@ module wgx_timing
       .i_sample    (main_sample),
       .o_busy      (fit_busy),
       .o_move_load (fit_move_load),
+      .o_move_skip (fit_move_skip),
       .o_move      (fit_move),
       .o_slope_load(fit_slope_load),
       .o_slope     (fit_slope)
@@ -598,7 +600,7 @@ module wgx_timing
       fit_move_r <= 1'b0;
     end else begin
       d_r        <= d_nxt;
-      fit_move_r <= fit_move_load;
+      fit_move_r <= fit_move_load && fit_move_skip;
     end
   end
 
@@ -693,7 +695,7 @@ module wgx_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) nco_start |=> !ted_ready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tv.stop |-> o_tv.count == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tv.start |-> !o_tv.stop);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_r <= D_MAX || fit_move_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_r <= D_MAX || $past(fit_move_load));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     STEP_W'(integ_r < 0 ? -integ_r : integ_r) <= STEP_W'(integ_limit_r));
 

@@ -31,6 +31,7 @@ module wgx_timing_fit
     input  tsamp_t      [   LANES-1:0] i_sample,
     output logic                       o_busy,
     output logic                       o_move_load,
+    output logic                       o_move_skip,
     output logic signed [ PHASE_W-1:0] o_move,
     output logic                       o_slope_load,
     output logic signed [  STEP_W-1:0] o_slope
@@ -350,7 +351,18 @@ module wgx_timing_fit
   );
 
   assign o_move_load = (fresh || pending_r) && i_fire_next && i_open;
-  assign o_move      = PHASE_W'(move_total >>> 4);
+
+  // A move may skip a T-instant only while it lands on the windows, which
+  // lie on the preamble. A later move that would take P below zero keeps the
+  // NCO's clamp of its first candidate, so no T-instant of the sync mark is
+  // dropped. The NCO's index here is at most eight short of the block the
+  // move lands on.
+  always_comb begin
+    logic [INDEX_W:0] fit_end;
+    fit_end     = (INDEX_W + 1)'(i_first) + ((INDEX_W + 1)'(windows_r) << 4);
+    o_move_skip = (INDEX_W + 1)'(i_index_next) + (INDEX_W + 1)'(LANES) < fit_end;
+  end
+  assign o_move = PHASE_W'(move_total >>> 4);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start || !i_open) begin

@@ -51,6 +51,7 @@ module wgx_timing_fit_line
   localparam int B_W = 48;
   localparam int CF_W = 44;
   localparam int V_ROUND = 1 << 23;
+  localparam int V_DROP = 20;
 
   // -------------------------------------------------------------------------
   // Cycle 1: distance of the predicted T-sample from the window centre
@@ -345,15 +346,15 @@ module wgx_timing_fit_line
   // -------------------------------------------------------------------------
   // Cycle 4: correction, slope and sums with the window's own phase
   // -------------------------------------------------------------------------
-  logic        [     1:0][V_W-1:0] value_step;
-  logic        [     1:0][B_W-1:0] slope_step;
-  logic        [ V_W-1:0]          value_total_sum;
-  logic        [ V_W-1:0]          value_total_carry;
-  logic        [ B_W-1:0]          slope_total_sum;
-  logic        [ B_W-1:0]          slope_total_carry;
-  logic        [ V_W-1:0]          value_total;
-  logic        [ B_W-1:0]          slope_total;
-  logic signed [S1_W-1:0]          s1_next;
+  logic        [           1:0][V_W-1:0] value_step;
+  logic        [           1:0][B_W-1:0] slope_step;
+  logic        [       V_W-1:0]          value_total_sum;
+  logic        [       V_W-1:0]          value_total_carry;
+  logic        [       B_W-1:0]          slope_total_sum;
+  logic        [       B_W-1:0]          slope_total_carry;
+  logic        [V_W-V_DROP-1:0]          value_total;
+  logic        [       B_W-1:0]          slope_total;
+  logic signed [      S1_W-1:0]          s1_next;
 
   wgx_booth_mul #(
       .A_W(K_W),
@@ -397,11 +398,14 @@ module wgx_timing_fit_line
       .o_carry(slope_total_carry)
   );
 
+  // Only the fraction from bit 20 up is kept, so the carry-propagate add
+  // takes the top 22 bits. The carries of the dropped columns are worth
+  // less than 2^-17 of the 16-bit result.
   wgx_add_fast #(
-      .WIDTH(V_W)
+      .WIDTH(V_W - V_DROP)
   ) u_value_add (
-      .i_a    (value_total_sum),
-      .i_b    (value_total_carry),
+      .i_a    (value_total_sum[V_W-1:V_DROP]),
+      .i_b    (value_total_carry[V_W-1:V_DROP]),
       .i_carry(1'b0),
       .o_sum  (value_total)
   );
@@ -450,7 +454,7 @@ module wgx_timing_fit_line
   end
 
   always_ff @(posedge i_clk) begin
-    o_move  <= value_total[FIT_VALUE_FRAC+E_W-1-:E_W];
+    o_move  <= value_total[FIT_VALUE_FRAC+E_W-1-V_DROP-:E_W];
     o_slope <= 34'(slope_total[B_W-1:FIT_SLOPE_FRAC+E_W-32]);
   end
 

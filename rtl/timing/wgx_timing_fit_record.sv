@@ -127,6 +127,7 @@ module wgx_timing_fit_record
   logic signed [CAND_W-1:0] phase_r;
   logic signed [CAND_W-1:0] correction_r;
   logic signed [CAND_W-1:0] multiple_r;
+  logic signed [CAND_W-1:0] skip_step_r;
   logic signed [CAND_W-1:0] step_mult_r[MULT];
   logic signed [CAND_W-1:0] base_r;
   logic signed [CAND_W-1:0] base_now;
@@ -138,14 +139,39 @@ module wgx_timing_fit_record
     phase_r      <= CAND_W'(i_phase);
     correction_r <= CAND_W'(i_correction);
     multiple_r   <= i_multiple;
+    skip_step_r  <= i_multiple - CAND_W'({4'b0000, i_step});
     for (int i = 0; i < MULT; i++) begin
       step_mult_r[i] <= CAND_W'(i) * $signed({4'b0000, i_step});
     end
   end
 
   assign base_now = i_start ? '0 : base_r;
-  assign first_g = (i_start ? '0 : phase_r + correction_r)
-                   + (i_skip ? multiple_r - CAND_W'({4'b0000, i_step}) : '0) + base_now;
+  // Four rows in a carry-save tree and one carry-propagate add
+  logic [       3:0][CAND_W-1:0] g_rows;
+  logic [CAND_W-1:0]             g_sum;
+  logic [CAND_W-1:0]             g_carry;
+
+  assign g_rows = {
+    i_start ? '0 : phase_r, i_start ? '0 : correction_r, i_skip ? skip_step_r : '0, base_now
+  };
+
+  wgx_csa_tree #(
+      .ROWS (4),
+      .WIDTH(CAND_W)
+  ) u_g_tree (
+      .i_rows (g_rows),
+      .o_sum  (g_sum),
+      .o_carry(g_carry)
+  );
+
+  wgx_add_fast #(
+      .WIDTH(CAND_W)
+  ) u_g_add (
+      .i_a    (g_sum),
+      .i_b    (g_carry),
+      .i_carry(1'b0),
+      .o_sum  (first_g)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) base_r <= '0;
