@@ -1019,10 +1019,10 @@ phase of the preamble tone, to which the correction in force is added back,
 weighted by the count of the window's T-samples that each correction moved.
 After each window from the third on, the unit moves the NCO phase to the
 line's value and sets the NCO step to its slope, clamped to 2^-9 + 2^-12
-(0.22 %) of nco_step, the integrator's own limit. A correction that lands on the windows and would place a T-instant
-before the start of its cycle is applied one T later, so the gate skips one
-preamble T-instant. A window whose
-tone is too weak for a phase (an erased preamble) enters no sum and is
+(0.22 %) of nco_step, the integrator's own limit. A correction that lands
+on the windows and would place a T-instant before the start of its cycle
+is applied one T later, so the gate skips one preamble T-instant. A window
+whose tone is too weak for a phase (an erased preamble) enters no sum and is
 followed by no correction, so a gate without three usable windows keeps the
 free-running phase. The loop filter runs from twelve cycles after the
 last window's correction, with acquisition gains up to T-sample acq_len. A
