@@ -717,7 +717,8 @@ Rate         Offset   Gates  Worst residual  Rms of the max  Gates above 0.03 T
 3.6 Gb/s     +0.2 %   24     0.022 T         0.015 T         0
 ============ ======== ====== =============== =============== ===================
 
-No gate of the 216 passes 0.03 T, and no gate slips. The two-window start
+No gate of the 216 passes 0.03 T, and no gate slips. The simulator gave
+the same worst residual, 0.0251 T. The two-window start
 failed 15 of them, up to 0.074 T. The table gives the steps of the fit as
 they were built, on the same stimulus, each with the figures it gave.
 
