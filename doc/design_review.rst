@@ -93,16 +93,14 @@ or a proof under dv/formal. Section 3 gives the state of each of them.
      - At 3.6 Gb/s +0.2 % with the phase loaded from one zero-phase window
        and a 12-cycle loop, about 10 % of T remained at 300 T.
      - High
-     - Second zero-phase window reloads the phase extrapolated with the
-       measured frequency, which also preloads the integrator.
+     - A least-squares line through every window of the preamble corrects
+       the phase after each window and loads its slope into the integrator
+       (see R18 to R20, which replaced the second window).
      - tb.timing_low_slow, timing_low_fast, timing_high_slow and
-       timing_high_fast at the ports through the timing probe (worst
-       0.014 T); timing_loop (0 of 27 gates above 0.03 T, worst 0.028 T at
-       3.6 Gb/s); timing_phase_sweep (1 of 27 above 0.03 T, 0.0330 T at
-       2.56 Gb/s, a known failure); timing_residual_sweep (15 of 216 above
-       0.03 T, worst 0.074 T at 3.6 Gb/s, a known failure). The margin is
-       of the order of the zero-phase start's noise, so the target is not
-       met in every gate
+       timing_high_fast at the ports through the timing probe; timing_loop
+       (0 of 27 gates above 0.03 T, worst 0.024 T at 3.6 Gb/s);
+       timing_phase_sweep (0 of 27, worst 0.023 T at 1.92 Gb/s);
+       timing_residual_sweep (0 of 216, worst 0.025 T at 1.92 Gb/s)
    * - R9
      - Lane sum, gain, 32-bit integrator add and clamp in one stage took
        about 3.0 ns against 2.083 ns.
@@ -274,6 +272,64 @@ engines themselves.
        quarter changing mid-gate); averager_banks; timing_loop (pass tag of
        every offset sample)
 
+Review of the Least-Squares Acquisition
+=======================================
+
+The zero-phase start that fits a line over the preamble and corrects the NCO
+after every window was reviewed by working cases through its plan before it
+was built. The table lists the findings that concern the timing unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R18
+     - At 3.6 Gb/s with a starting phase error of +0.35 T the third window
+       asks for c = -0.35 T while P = 0.15 T. A clamp of P + c at zero applies
+       only -0.15 T, and a fit that records the correction it asked for puts
+       every later phi(j) 0.20 T low, about 0.12 T of phase error at T-sample
+       300. A slope beyond the integrator's limit does the same to the
+       frequency.
+     - High
+     - A correction that would leave P below zero is applied as c + T, which
+       skips one preamble T-instant and advances the tone index by one. The
+       slope is clipped at the integrator's limit. The correction in force is
+       read back from the NCO's phase, block count and T-sample index, so
+       every later phi(j) holds what the NCO applied.
+     - timing_residual_sweep (216 gates with random starting phases at 1.92,
+       2.7 and 3.6 Gb/s and offsets of 0 and +-0.2 %); timing_loop (T-sample
+       count less the skipped T-instants); the fit's starting-phase sweep in
+       the timing_fit unit tests
+   * - R19
+     - The plan counted eight cycles from a window's last T-sample to its
+       correction, but a correction written into P first moves T-samples
+       four cycles later, and the formulas as written took about ten
+       dependent stages. At 14 cycles the line's error at T-sample 288 is
+       worse than that of the two-window start.
+     - High
+     - The span is counted to the first moved T-sample and held at ten
+       cycles: tone sums at the interpolator output, one arctangent table
+       on the normalized phasor, the line's parts from the sums of the
+       earlier windows formed while the window's phase is computed, and one
+       multiply-add for the window's own phase step.
+     - timing_residual_sweep; timing_phase_sweep; the span measured in
+       cycles by the timing_fit unit tests
+   * - R20
+     - At 3.6 Gb/s a window lasts 2.13 cycles and a correction arrives at
+       every window, so most windows see two corrections. Adding back either
+       whole value is wrong by up to 0.22 T for a window split 10 to 6.
+     - Medium
+     - The add-back is the mean of the correction in force over the
+       window's 16 T-samples, each T-sample's own value read back from the
+       NCO, which weights every correction by the count it moved.
+     - timing_residual_sweep; the comparison of phi(j) with the model on a
+       noise-free preamble in the timing_fit unit tests
+
 Review of the Noise-Predictive Detector
 =======================================
 
@@ -320,9 +376,7 @@ State of the Covering Tests
 
 The table gives the state of every test and proof named above on the
 sources of this release, from one run of the CI command, and the make
-target that runs each. timing_phase_sweep and timing_residual_sweep are
-known failures of this release, listed with their figures in the README's
-known issues.
+target that runs each.
 
 .. list-table::
    :header-rows: 1
@@ -526,11 +580,11 @@ known issues.
      - ``make test-unit T=timing_loop``
    * - timing_phase_sweep
      - unit bench
-     - fails in both simulators (known failure, 0.0330 T on one gate)
+     - passes in both simulators
      - ``make test-unit T=timing_phase_sweep``
    * - timing_residual_sweep
      - unit bench
-     - fails in both simulators (known failure, 15 of 216 gates)
+     - passes in both simulators
      - ``make test-unit T=timing_residual_sweep``
    * - detector_stream
      - unit bench

@@ -93,8 +93,12 @@ Horner, stage 2   Q13.2, 16 bits          Truncated
 Horner, stage 3   Integer, tsamp_t        Rounded, saturated
 MM lane product   23 bits                 y * yhat, two a lane
 Phase error probe lane sum / 256          Saturated to 16 bits
-ZPS error         Q0.16 of T              Wraps to -0.5 .. 0.5 T
-ZPS frequency nu  Q0.32 of T per T-sample Clamped to 2^-8
+Fit tone sums     15 bits signed          Exact
+Fit phase e, d    Q0.16 of T              Wrap to -0.5 .. 0.5 T
+Fit phase phi     Q4.16 of T              Unwrapped
+Fit sums S0, S1   Q9.16, Q14.16 of T      Exact
+Fit correction    Q6.28 samples           Added to P once
+Fit slope b       Q0.32 of T per T-sample Clipped to 0.22 %
 ================= ======================= ================================
 
 NCO
@@ -109,6 +113,11 @@ block, at most eight, and the next phase is the first candidate at or above
 8.0, less 8.0. The step is clamped to 1.0 .. 3.0 samples, so nine candidates
 always reach 8.0 while the magnitude of D stays below T / 2. A gate starts with P = 0, so the
 first T-instant is the gate's first sample.
+
+A correction of the zero-phase start that would leave P + D below zero is
+applied as D plus the step, so the candidate before the block start is
+dropped instead of clamped (see Zero-Phase Start). The loop's own
+corrections keep the clamp.
 
 In a cycle without samples the NCO adds D to the held phase P instead of
 dropping it, so every correction reaches the next block. P may then be
@@ -344,161 +353,236 @@ above twelve cycles.
 Zero-Phase Start
 ----------------
 
-Over each window the unit sums the T-samples into I (indices 0 and 2 of each
-group of four, the second negated) and Q (indices 1 and 3). The phasor is
-folded into the first quadrant as (x, y), and the sampling error in T is
-atan((x - y) / (x + y)) / (pi / 2), positive for late T-instants.
+The zero-phase start fits a line of the free-running phase against the
+T-sample index over the preamble and corrects the NCO after every window, so
+that the phase in force at each T-sample comes from every window that ended
+at least ten cycles before it. It runs in every gate with zps_enable set,
+from the gate start, while the loop filter is held off.
 
-This error is zero at the PR4 sampling phase, where the T-instants lie
-between the transitions and the preamble reads +-A / sqrt(2) in pairs.
-Targets whose transition response is centred on a T-sample, such as EPR4
-with 1, 2, 1, need the T-instants on the transitions, where the preamble
-reads 0, +A, 0, -A. The error is therefore taken against a goal of 0 or
-0.5 T that the unit derives from the gate's target taps at gate start. The
-preamble 1100 through the target gives the phasor I = g0 - g1 - g2 + g3,
-Q = g0 + g1 - g2 - g3. When the smaller of its magnitudes is at least 53 /
-128 (tan 22.5 degrees) of the larger, the phasor lies nearer the PR4 phase
-of 45 degrees and the goal is 0. Otherwise the goal is 0.5 T, applied by
-inverting the top bit of the 16-bit error. PR4 gives the goal 0, and EPR4
-and the custom target 32, 96, -96, -32 give 0.5 T. The rule needs no
-divider. For these three targets it agrees with the transition centre rule,
-goal = c - 0.5 T with c = sum(j * abs(h_j)) / sum(abs(h_j)) and h_j = g0 + ... + gj.
-An asymmetric custom target gets the nearer of 0 and 0.5 T, and an all-zero
-target gets 0. A
-256-entry reciprocal table and a multiply form the ratio, and a 257-entry
-table gives the phase in five cycles.
+Windows and Tone Sums
+~~~~~~~~~~~~~~~~~~~~~
 
-The 2T preamble is not a pure tone. Its third harmonic aliases onto the
-fundamental at T-spaced sampling and bends the measured phase by up to
-0.026 T at PW50/T = 2. A second table holds that bias against the measured
-phase, and a share of it in quarters is removed. The share follows nco_step,
-because the Farrow passes the harmonic only in part near the ADC Nyquist
-frequency. The script finds the share with the smallest worst error for each
-T from the top rate to 3 samples, on the preamble interpolated with the
-generated sub-filters, and writes the steps from which each quarter applies.
-The table below lists them.
-
-================ ============ ========================================
-Share removed    From T       Worst preamble phase error of the share
-================ ============ ========================================
-0                1.07         0.005 T
-1/4              1.41         0.012 T at T = 1.50
-1/2              1.51         0.009 T at T = 1.51
-3/4              1.61         0.004 T
-4/4              1.74         0.005 T
-================ ============ ========================================
-
-At T = 1.50 exactly (2.56 Gb/s) the mu of the T-instants repeats every two
-T-samples, so the interpolation error of the harmonic does not average out,
-which leaves 0.012 T. The previous design removed the whole bias from
-T = 1.5 on and none below, which with the present sub-filters leaves up to
-0.025 T at 2.56 Gb/s.
-
-The NCO runs on its step through both windows, which give e1 and e2. With
-both windows on a free-running NCO the two sampling phases differ only by the
-drift, so the harmonic bias of the two windows nearly drops out of the
-drift. Loading e1 between the windows let the bias of two unrelated phases
-enter the drift in full, and over the extrapolation to 300 T a bias
-difference of 0.02 T became 0.04 T.
-
-The zero-phase start computes the following, with T the period, P the
-period taken to 2^-10 samples and wrap() the wrap to +-0.5 T.
+The T-samples from T-sample fit_start of the gate on are cut into
+consecutive windows of 16, and the fit takes N = min(fit_len / 16, 32) of
+them, fit_len / 16 rounded down. Window w holds T-samples fit_start + 16 w to
+fit_start + 16 w + 15 (the T-sample index counts the T-samples that the unit
+has emitted in the gate, from 0). Each window sums its T-samples y(x) at the
+interpolator output into the 1/(4T) tone sums
 
 .. code-block:: text
 
-   nu  = clip(wrap(e2 - e1) / zps_spacing, 2^-8)       drift, T per T-sample
-   r   = n1 / zps_spacing                               n1 predicted at the window's end
-   w   = (e2 - e1) - wrap(e2 - e1)                      -1, 0 or 1
-   p1  = (1 + r) e2 - r e1 - r w                        early phase, T
-   k1  = round(p1)
-   D1  = -((1 + r) e2 P - r e1 P - r w P - k1 P)        early move of D, samples
-   I   = -nu * nco_step                                 preload of the integrator
-   x   = nu n + e2 - (p1 - k1)                          exact phase, T
-   k   = round(x)
-   D2  = -(nu nco_step n + e2 P + D1 - k P)             exact move of D, samples
+   q(x) = (x - fit_start + k(x)) mod 4
+   I    = sum of y(x) with q(x) = 0   less the sum of y(x) with q(x) = 2
+   Q    = sum of y(x) with q(x) = 1   less the sum of y(x) with q(x) = 3
 
-Here n counts T-samples from the centre of the second window to the cycle in
-which the new step takes effect, three blocks after the preload, and n1 to
-the middle of the blocks that only the early load corrects. Both counts are
-predicted from the NCO index and the mean size of the last four blocks with
-samples. The term r w removes the r turns that a wrap of e2 - e1 would put
-into the early phase. Without it, such gates loaded an early phase up to
-0.45 T off, which the exact load then corrected, and the T-samples between
-the two loads carried the error. A single block's size alternates at most rates (7 and 8 T-samples
-at 3.6 Gb/s), and the size of the last block put up to half a T-sample a
-block into the count. D1 moves the T-instants by at most T / 2, and
-D1 + D2 equals the single exact load -(e2 + nu n) T less whole turns of P.
+where k(x) is the number of T-instants that the fit has skipped up to and
+including the block of T-sample x (see Corrections). The sums are exact, 15
+bits signed. They cancel a DC offset, and a gain change only scales them, so
+the fit can start with the first T-samples of the gate.
 
-The new step takes effect a fixed number of cycles after the preload, and a
-cycle without samples holds the NCO index. The count n therefore takes as
-many blocks as there are valid flags in the four sub-filter stages ahead of
-the NCO, registered one cycle before n is formed, and not a fixed four.
-With a fixed count, a cycle without samples among those four put a whole
-block too many into n, which at 0.2 % offset left up to 12 T-samples of
-drift in the exact load (see Residual Phase Sweep). The
-count n1 of the early load still takes every predicted block as a whole
-block, because the exact load corrects the early phase before the first
-checked group.
+Phase of a Window
+~~~~~~~~~~~~~~~~~
 
-Every product is formed in two registered stages, the Booth rows and a
-carry-save tree in the first and a prefix adder in the second, and a state
-machine names the cycle in which each result is used. The drift and the
-preload both multiply the difference e2 - e1, the preload by recip * nco_step
-formed at the gate start, so the preload does not wait for nu. Both products
-take e2 as it leaves the angle stage. The products of -e1 with recip and
-with recip * nco_step are formed while the second window is summed and
-enter as the addend, together with the term of a wrap of e2 - e1, so the
-sums equal the products of the wrapped difference modulo their width. The exact
-load is formed twice, x in T for its whole turns k and D2 in samples, so no
-multiply follows the wrap. The drift term of D2 is the preload times n,
-because the step equals the period while the loop is off. The products of
-r, 1 + r and -r e1 with P run while the second angle is computed, from the
-cycle in which the window's roles flag its last T-sample. The table gives the
-cycle of each step, counted from the cycle in which e2 leaves the angle
-stage, and the cycles it costs against the previous design.
+The phasor (I, Q) is rotated by a multiple of 90 degrees into the first
+quadrant as (x, y): (I, Q), (Q, -I), (-I, -Q) or (-Q, I) for the quadrants
+of I >= 0 and Q >= 0, I < 0 and Q >= 0, both negative, and I >= 0 and Q < 0.
+The negations are taken as one's complements (-v is written ~v = -v - 1).
+With a = max(x, y) and b = min(x, y), a window is usable when a >= 128. A
+window with a below 128 (an erased or missing preamble) enters no sum and is
+followed by no correction.
 
-===== ================================================= ===========
-Cycle Step                                              Added
-===== ================================================= ===========
-0     e2, early, drift and preload products             0
-      in carry-save form
-1     early, drift and preload products summed          0
-2     early move D1, shift by the spacing's leading     1
-      zeros, n predicted
-3     preload I, x and D2 in carry-save form            0
-4     x and D2 summed                                   0
-5     exact move D2                                     0
-===== ================================================= ===========
+a and b are shifted left together until a has its top bit at bit 14. The
+arctangent table is indexed by bits 13 to 9 of the shifted a (ia, 5 bits)
+and bits 14 to 8 of the shifted b (ib, 7 bits), 4,096 entries. An entry
+holds, for the cell centre a_c = (2^14 + (ia + 0.5) 2^9) / 2^15 and
+b_c = min((ib + 0.5) 2^8 / 2^15, a_c),
 
-One cycle carries 7.5 T-samples at 3.6 Gb/s and 4 at 1.92 Gb/s, so the
-early load lands one block later than before, and the exact load lands
-where it did. The preload and the T-sample of n move with the exact load,
-so nu, the preload, e2 P + D1 and the addend of x are the same bit for bit
-as those of the design with the exact load in cycle 6, and n is one block
-shorter. The first checked group starts 276
-T-samples after the gate start (300 bits after the first preamble bit). The
-table gives the first T-sample that each load moves in the gates of
-timing_loop without cycles without samples, and the T-samples of the first
-checked group that still lie before the exact load.
+.. code-block:: text
 
-============ ============ ============ ==========================
-Rate         Early load   Exact load   Group T-samples before it
-============ ============ ============ ==========================
-1.92 Gb/s    200          212 to 213   0
-3.6 Gb/s     248          270 to 271   0
-============ ============ ============ ==========================
+   m    = round(2^16 (0.5 - atan(b_c / a_c) / (pi / 2)))     magnitude, Q0.16 of T
+   bias = round(2^16 h(m / 2^16))                            harmonic bias, Q0.16
 
-The early load is skipped, and the exact load applies the whole phase, when
-e1 is not known by the first stage of the -r e1 product, when r reaches 8,
-or when the early phase reaches 2.5 T in magnitude. The loop ignores the
-errors already in flight for twelve cycles after each load and then runs.
-zps_spacing must be at least zps_len, and zps_spacing times the largest
-frequency offset must stay below 0.5 T.
+where h is the bias of the preamble's third harmonic against the magnitude
+of the measured phase, the corrected less the plain phase of the harmonic
+bias table of the previous sections. With s the quarters of bias removed
+for the gate's nco_step (the table of shares above), the sampling error of
+the window, positive for late T-instants, is
+
+.. code-block:: text
+
+   e(w) = (x < y ? -1 : 1) (m + floor(bias s / 4))  xor  goal,   Q0.16 of T
+
+where the goal of 0.5 T inverts bit 15, as before. The result wraps to
+-0.5 .. 0.5 T.
+
+Free-Running Phase
+~~~~~~~~~~~~~~~~~~
+
+The correction in force at T-sample x is c(x) = x + k(x) - t(x) / nco_step
+in T, where t(x) is the T-instant of x in input samples from the gate's
+first sample, as the NCO placed it after every clamp and skip, and k(x)
+counts the skipped T-instants as above. Counting them keeps c(x) on the
+same turn across a skip, so a window that a skip splits is added back
+whole. It holds every
+phase correction and skip that the NCO applied before x and the phase that
+the integrator's step has added since the fit loaded it. It is zero until
+the first correction. The unit forms it from the NCO's phase, the count of
+blocks and the T-sample index, so it records what the NCO applied and not
+what the fit asked for. Within a block the instants advance by the step of
+the NCO's multiples, so c(x) falls by (step - nco_step) / nco_step per
+T-sample across the block.
+
+The usable windows are numbered j = 0, 1, 2 and so on in their order. The
+add-back of window j is the mean of c(x) over its 16 T-samples, which weights
+each correction by the number of the window's T-samples it moved. The
+free-running phase is
+
+.. code-block:: text
+
+   cbar(j) = (1/16) sum of c(x) over the window's T-samples
+   d(j)    = wrap(e(j) + cbar(j) - phi(j-1))        wrap to -0.5 .. 0.5 T
+   phi(j)  = phi(j-1) + d(j),   phi(-1) = 0
+
+so phi(j) is unwrapped against the previous usable window. phi(j) is the
+phase of the centre of the window, between its T-samples 7 and 8, and the
+line takes the usable windows as 16 T-samples apart. c(x) is formed with
+1/nco_step from the 256-entry reciprocal table and one Newton step at the
+gate start (relative error below 2^-17), so phi(j) differs from an exact
+model by less than 0.0001 T.
+
+Line
+~~~~
+
+After usable window j, with n = j + 1 usable windows, the sums are
+
+.. code-block:: text
+
+   S0 = sum of phi(i),        i = 0 .. j
+   S1 = sum of i * phi(i),    i = 0 .. j
+
+and the least-squares line through (i, phi(i)) gives its value at a
+distance r T-samples past the centre of window j and its slope per T-sample
+as combinations of S0 and S1 with per-n constants:
+
+.. code-block:: text
+
+   Sj  = n (n - 1) / 2,  D = n^2 (n^2 - 1) / 12,  u = (n - 1) / 2 + r / 16
+   v   = A S0 + B S1,    A = 1/n - u Sj / D,     B = u n / D
+   b   = C S0 + E S1,    C = -Sj / (16 D),       E = n / (16 D)
+
+The table holds A and B split as A0 + A1 r and B0 + B1 r for n = 3 to 32,
+with C and E, as generated constants. v is in T and b in T per T-sample.
+
+The value is taken at the first T-sample of the block that the correction
+will move. That T-sample is predicted as x_r + 48 / nco_step, where x_r is
+the first T-sample of the NCO's block in the cycle that holds window j's
+last T-sample (cycle 0 below) and 48 / nco_step is the number of T-samples
+of the six blocks from that cycle up to the correction's cycle. The
+distance is r = x_r + 48 / nco_step - (fit_start + 16 w + 7.5), with w the
+window's own position, and 48 / nco_step is taken as 48 times the
+reciprocal of the table.
+
+Corrections
+~~~~~~~~~~~
+
+After every usable window from the third (n >= 3), the correction and the
+step are
+
+.. code-block:: text
+
+   c_f  = c(x_r) - (8 / nco_step^2) * sum of (T_m(i) - nco_step), i = 0 .. 5
+          + corrections issued and not in the NCO by cycle 0
+   dc   = wrap(v - c_f)                             T, -0.5 .. 0.5
+   Dp   = -dc * nco_step                            move of P, samples
+   b_f' = clip(b, +-(2^-9 + 2^-12))                 slope in force
+   integrator = -b_f' * nco_step
+
+c_f is the correction in force at the predicted T-sample: c(x_r) as
+recorded, carried over the six cycles 0 to 5 by the step T_m(i) of the
+NCO's multiples in each of them, 8 / nco_step T-samples a cycle, and
+increased by the corrections of earlier windows that were computed but had
+not reached the NCO's block of cycle 0. T_m(i) follows the integrator of
+cycle i - 2, and the unit takes that of cycle 2 also for cycle 3, where a
+slope of the fit never lands at the spacing of two windows. The carry uses
+the step actually in force, because a new slope reaches the multiples three
+cycles after its phase correction, and a carry by the newest slope put the
+first corrections up to 0.08 T off. Dp is
+added to P in the first cycle with samples from cycle 6 on. P is never left
+negative by a move that lands on the windows: when P + Dp < 0 in that
+cycle, the NCO applies Dp + T (T the step of its multiples), which skips one
+preamble T-instant. A move is taken to land on the windows when the NCO's
+T-sample index in cycle 5, plus eight, lies below fit_start + 16 N. A later
+move, small once the line has settled, keeps the NCO's clamp of its first
+candidate at zero, as the loop's corrections do, so no T-instant of the
+sync mark is skipped. With skips allowed to the end of the fit, the
+top-level test gate_lengths lost the marks of two of its 16 gates at
+3.6 Gb/s, whose moves skipped T-samples 270 and 285. The skipped instant
+is not emitted, the T-sample index counts only emitted T-samples, and the
+tone index q of the later T-samples advances by one (k(x) above). The slope
+is clipped at the integrator's own limit, 2^-9 + 2^-12 of nco_step
+(0.22 %), and replaces the integrator. Because c(x) is read back from the
+NCO, a correction that the NCO applied in another form, or a clipped slope,
+enters every later phi(j) as applied, and the line is not bent by it.
+
+A correction takes effect at a cycle boundary, which splits most windows
+at 3.6 Gb/s, and the count weighting of cbar(j) holds the phase of the
+split window exact. Corrections of two windows can be in flight at once at
+3.6 Gb/s, and a correction whose cycle has no samples waits for the next
+cycle with samples, adding to a correction that reaches the same cycle.
+
+With fewer than three usable windows no correction is made, and the
+T-instants keep the free-running phase. A gate that ends inside the fit ends
+it, and nothing of the fit carries into the next gate.
+
+Start of the Loop
+~~~~~~~~~~~~~~~~~
+
+The fit ends with the correction of its last usable window, or after its
+last window when it made none. The loop filter's proportional and integral
+paths run from twelve cycles later, one loop latency, with the integrator
+holding the last slope, acquisition gains up to T-sample acq_len and
+tracking gains after it. The errors in flight at the end of the fit were
+taken before its last corrections. Run from the next cycle, the loop put
+the phase of single gates up to 0.034 T off about 100 T-samples after the
+fit (timing_loop and timing_phase_sweep failed), and with the twelve cycles
+no gate of the unit tests passed 0.026 T.
+
+Span
+~~~~
+
+The span is counted from the cycle in which a window's last T-sample leaves
+the unit (cycle 0) to the cycle in which the first T-sample that its
+correction moves leaves the unit. It is 10 cycles, plus the cycles without
+samples that delay the first block after cycle 6. The table gives the
+stages.
+
+===== ==========================================================
+Cycle Step
+===== ==========================================================
+0     Last T-sample of the window, tone sums complete
+1     Quadrant fold, ordering, normalization, table index
+2     Arctangent table: magnitude and bias
+3     e(j) and d(j), products of the sums through window j - 1
+4     Correction dc and slope b with the products of d(j)
+5     Move Dp in samples, slope clip
+6     Dp in the NCO's correction register, candidates
+7     Horner stage 1
+8     Horner stage 2
+9     Horner stage 3
+10    First moved T-sample leaves the unit
+===== ==========================================================
+
+The step follows the correction by three cycles: the integrator is loaded
+in cycle 7, the period in cycle 8 and the NCO's multiples in cycle 9. The
+line's value and slope do not wait for phi(j). v and b are linear in the
+sums, so the unit forms their parts from S0, S1 and phi(j - 1) in cycle 3
+and adds the products of d(j) in cycle 4, which gives the same line as
+the sums through window j.
 
 Register Values
 ===============
 
-The design was tuned with the reset values, which the unit test uses. The
+The design was tuned with the reset values, which the unit tests use. The
 table lists them.
 
 ============ ============ ==============================================
@@ -506,51 +590,27 @@ Register     Value        Fields
 ============ ============ ==============================================
 TR_GAIN      0x10060E06   kp_acq 6, ki_acq 14, kp_trk 6, ki_trk 16
 TR_ACQ       0x00010100   acq_len 256, zps_enable 1
-TR_ZPS       0x06030008   zps_start 8, zps_len 48, zps_spacing 96
+TR_FIT       0x00F00008   fit_start 8, fit_len 240
 TR_GEAR      0x00000400   gear_end 1024
 ============ ============ ==============================================
 
-The windows end at T-sample 152, and the loads land where the zero-phase
-start section gives. Later or longer windows would move the exact load
-further into the first checked group at 3.6 Gb/s.
+A window must lie on the preamble tone. The readback of a T-sample depends
+on bits up to three cells away, so the last window should end at least
+eight T-samples before the sync mark. The reset values end the fit at
+T-sample 248, which serves every preamble of 256 bits or more after the gate
+start, the layout of the top-level tests. For a preamble of 300 bits from
+the gate start the fit can run to T-sample 280, and the table gives the
+values. They are the same at every rate, because the windows are counted in
+T-samples. The span of ten cycles is 40 T-samples at 1.92 Gb/s and 75 at
+3.6 Gb/s, so the last correction lands near T-sample 320 and 355.
 
-A gate whose preamble holds 256 bits after the gate start reaches its sync
-mark at T-sample 256. With the exact load alone, the first bits of the mark
-were decided at the free-running phase of the windows at 3.6 Gb/s, and the
-top-level tests average_prbs11 and gate_lengths lost marks. The early load
-lands 15 T-samples before the mark, and both tests pass in both simulators.
-Three versions that moved the single load two cycles earlier, to T-sample
-256, were also tried, and the table lists what they gave.
-
-================================ ===========================================
-Version                          Result
-================================ ===========================================
-Drift and load arithmetic made   average_prbs11 and gate_lengths (seed 1)
-combinational, not for 480 MHz   pass, 2.56 Gb/s gate of seed 3 at 0.044 T
-n / zps_spacing formed while     timing_loop passes, timing_phase_sweep
-the second angle is computed     fails at 0.044 T (3.6 Gb/s gate with
-                                 cycles without samples), synthesis +23.4 ps
-The same, with the T-samples     timing_loop passes, timing_phase_sweep
-emitted meanwhile counted        fails at 0.037 T (2.56 Gb/s gate with
-                                 cycles without samples), synthesis -25.8 ps
-                                 on the sub-filter tap products
-================================ ===========================================
-
-In the second version n is predicted over seven blocks instead of five, and
-a cycle without samples among them costs nu times a block. None of these
-versions was kept, because each failed a test that passed. The early load
-leaves the exact load and its count n as they were, so the phase after the
-zero-phase start does not depend on the prediction of n1. On the 54 gates of
-timing_loop and timing_phase_sweep, 26 residual maxima stayed the same to
-0.0001 T, and the others moved by at most 0.0033 T, 17 up and 11 down. No
-gate crossed 0.03 T. The moves were not traced to their cause.
-
-The tracking gains hold a residual frequency error of the zero-phase start
-for about 100 T before the integrator takes it over. With the sampling phase
-set per target, kp_trk 6 in place of 7 keeps the jitter at 1.92 Gb/s within
-the limit. Longer acquisition (acq_len 512 or 768) changed no residual of
-the unit test by more than 0.002 T, and ki_acq 13 or kp_acq 5 made them
-worse, so acq_len stays at 256.
+============ ========== ======== ===================
+Rate         fit_start  fit_len  TR_FIT
+============ ========== ======== ===================
+1.92 Gb/s    8          272      0x01100008
+2.7 Gb/s     8          272      0x01100008
+3.6 Gb/s     8          272      0x01100008
+============ ========== ======== ===================
 
 Measured Figures
 ================
@@ -578,9 +638,9 @@ where stated, with a stand-in equalizer fitted to it at its sampling phase.
 Each of two stimulus seeds runs 1.92 and 3.6 Gb/s at -0.2 %, 0 and +0.2 %,
 and 2.56 and 3.0 Gb/s at opposite offsets of 0.2 %. One of the seeds leaves
 about 8 % of the cycles without samples. The test also requires the number
-of T-samples to match, within one, the number of the target's sampling
-instants inside the gate, and no T-sample to be dropped or repeated after the
-zero-phase start. The table includes the six gates that come before the
+of T-samples and of the T-instants that the fit skipped to match, within
+one, the number of the target's sampling instants inside the gate, and no
+T-sample to be dropped or repeated after the zero-phase start. The table includes the six gates that come before the
 sweep, one of them on PR4, four gates with a 600-bit preamble after it, and
 a noise-free average gate on PR4.
 
@@ -592,10 +652,10 @@ readback at the target's sampling instants.
 ============ ======= =============== ===============
 Rate         Gates   Residual max    Gates failed
 ============ ======= =============== ===============
-1.92 Gb/s    12      0.023 T         0
-2.56 Gb/s    2       0.020 T         0
-3.0 Gb/s     3       0.020 T         0
-3.6 Gb/s     10      0.028 T         0
+1.92 Gb/s    12      0.022 T         0
+2.56 Gb/s    2       0.019 T         0
+3.0 Gb/s     3       0.013 T         0
+3.6 Gb/s     10      0.024 T         0
 ============ ======= =============== ===============
 
 ================= ========= ================================
@@ -603,98 +663,35 @@ Preamble gate     Target    Phase off the target's pattern
 ================= ========= ================================
 3.6 Gb/s          EPR4      0.002 T
 3.0 Gb/s          EPR4      0.002 T
-1.92 Gb/s         PR4       0.013 T
-3.6 Gb/s          PR4       0.013 T
+1.92 Gb/s         PR4       0.001 T
+3.6 Gb/s          PR4       0.012 T
 ================= ========= ================================
 
-The check starts with the T-samples that leave the NCO after the zero-phase
-start ends. The first block of them lies before the exact load, so with the
-exact load alone it was taken at the free-running phase, which put the
-3.6 Gb/s gates at 0.013 T (EPR4) and 0.018 T (PR4). The early load has moved
-it.
+The figures are those of the Verilator run of make test-unit with the
+reset values of the register table. The R1 gate at 1.92 Gb/s runs on PR4,
+whose T-instants lie at the bit centres and so on the block boundaries at
+T = 2.0, and its loop met the clamp of C_0 in three corrections. The
+two-window start had met it in the loads on EPR4, which the fit no longer
+makes there.
 
 The unit test timing_phase_sweep runs the same stimulus on two further
-seeds. The 2.56 Gb/s + 0.2 % gate of seed 3, with cycles without samples,
-reached 0.029 T before the products of the zero-phase start took registered
-stages and reaches 0.033 T now, so the test fails on it. The worst group is
-the first checked group, 51 T-samples after the exact load. With the exact
-load one cycle later the gate reached 0.0325 T, and with the load back in
-its former cycle it reaches 0.0330 T, so the cycle of the load is not the
-cause. The test stops at this gate, and the table gives the figures of the
-21 gates run up to it.
+seeds. The two-window start failed it on the 2.56 Gb/s + 0.2 % gate of seed
+3 at 0.033 T and stopped there. The table gives the figures of the fit,
+which runs all 27 gates.
 
 ============ ================= ===================
 Rate         Worst residual    Gates above 0.03 T
 ============ ================= ===================
-1.92 Gb/s    0.025 T           0 of 10
-2.56 Gb/s    0.033 T           1 of 2
-3.0 Gb/s     0.008 T           0 of 1
-3.6 Gb/s     0.028 T           0 of 8
+1.92 Gb/s    0.023 T           0 of 12
+2.56 Gb/s    0.015 T           0 of 2
+3.0 Gb/s     0.015 T           0 of 3
+3.6 Gb/s     0.019 T           0 of 10
 ============ ================= ===================
 
-The margin of both tests is of the order of the noise, and no change of
-this design removes its cause. The gate of
-timing_loop at 3.6 Gb/s + 0.2 % that reached 0.033 T with full-width Horner
-results reaches 0.027 T now. Only the Horner truncation of the Synthesis
-section moved it, through the noise of the T-samples. With the two Horner
-results rounded instead, the same gate reaches 0.033 T again and the test
-fails on it.
-
-The error of such a gate is the noise of the zero-phase start. The phase
-after the load is e2 + nu (t - t2), where t2 is the centre of the second
-window, so the errors of e1 and e2 reach the checked groups magnified by
-the extrapolation from T-sample 128 to T-sample 300 and beyond. The drift
-from two 48 T windows 96 T apart has a noise of about 7e-5 T per T-sample at
-this SNR. With full-width Horner results, on the eight seeds of the table
-below, the mean of the first group after the load had an rms of 0.012 T at
-3.6 Gb/s and 0.011 T at 1.92 Gb/s in the gates without cycles without
-samples, with no bias by rate or offset. The loop cannot take such an error
-out before the first checked group, because its proportional time constant
-at 3.6 Gb/s is about 300 T and is held there by the twelve cycles of
-latency. A wider loop is worse. kp_acq 5 from the load to T-sample 512 put
-12 of 43 gates above 0.03 T on seeds 4 to 7, against 3 with the reset
-values.
-
-The windows must end by T-sample 152 at the reset values, because the
-arithmetic from the end of the second window to the exact load takes fifteen
-cycles (about 112 T at 3.6 Gb/s), and the exact load must land at the start of the
-first checked group at T-sample 276. A functional copy of the unit, with the drift, load
-and preload arithmetic made combinational so that the load lands two cycles
-earlier, was run on the stimulus of timing_loop and on the two runs of the
-table below, 113 gates in all. It is not a design that meets 480 MHz, only a
-measure of what a shorter arithmetic would give. With zps_spacing 96 it put
-5 gates above 0.03 T, and with zps_spacing 110, which the two cycles make
-room for, also 5, the same count as the present design. For the residual
-phase, a shorter arithmetic with a wider spacing gains nothing. A real
-margin needs windows that reach much further into the preamble, and with it
-a later first checked group or a longer preamble than the requirement gives.
-
-The same stimulus on eight further seeds was run outside the test suite. The
-table compares full-width Horner results and truncated ones, both with the
-exact load alone, with the present design, which truncates and adds the
-early load. None of them meets the target in every gate. Over these 86
-gates the early load moved the residual max of single gates by up to
-0.007 T in either direction, and its mean by less than 0.0001 T.
-
-=========== =========================== ==================== ============================
-Seeds       Design                      Gates above 0.03 T   Worst residual
-=========== =========================== ==================== ============================
-4 to 7      Full width, exact load      3 of 43              0.035 T (2.56 Gb/s)
-4 to 7      Truncated, exact load       3 of 43              0.035 T (2.56 Gb/s)
-4 to 7      Truncated, early load       3 of 43              0.036 T (2.56 Gb/s)
-2, 3, 8, 9  Full width, exact load      1 of 43              0.072 T (3.6 Gb/s, 0 %)
-2, 3, 8, 9  Truncated, exact load       2 of 43              0.072 T (3.6 Gb/s, 0 %)
-2, 3, 8, 9  Truncated, early load       2 of 43              0.072 T (3.6 Gb/s, 0 %)
-=========== =========================== ==================== ============================
-
-The gate of 0.072 T read a drift of 2.5e-4 T per T-sample on a channel
-without offset, and the zero-phase start then loaded 0.055 T off. The same
-gate without noise, with the same cycles without samples, read 2.3e-5 T per
-T-sample and stayed within 0.008 T, so the cycles without samples do not
-bias the estimate, and the gate lies in the tail of the noise.
-
-The unit test prints the group means around the load of every gate with the
-plusarg +trace.
+The unit test prints the group means around the end of the fit of every
+gate with the plusarg +trace, and every window of the fit with +fit_trace:
+its sampling error against the mean error of its T-samples, phi(j), the
+correction and slope of the line and each move that enters the NCO.
 
 Residual Phase Sweep
 --------------------
@@ -703,137 +700,47 @@ The unit test timing_residual_sweep runs the measure of timing_loop, at the
 same noise, on seeds 101 to 124. Each seed gives one gate of 1,250 data bits
 at 1.92, 2.7 and 3.6 Gb/s and -0.2 %, 0 and +0.2 %, and odd seeds leave
 about 8 % of the cycles without samples. The test fails when any gate has a
-group above 0.03 T. The table gives its figures.
+group above 0.03 T. The table gives the Verilator run of make test-unit,
+with the rms over the gates of each row of the gate's residual max.
 
-============ ======== ====== =============== ===================
-Rate         Offset   Gates  Worst residual  Gates above 0.03 T
-============ ======== ====== =============== ===================
-1.92 Gb/s    -0.2 %   24     0.018 T         0
-1.92 Gb/s    0        24     0.027 T         0
-1.92 Gb/s    +0.2 %   24     0.024 T         0
-2.7 Gb/s     -0.2 %   24     0.044 T         1
-2.7 Gb/s     0        24     0.038 T         1
-2.7 Gb/s     +0.2 %   24     0.044 T         1
-3.6 Gb/s     -0.2 %   24     0.045 T         4
-3.6 Gb/s     0        24     0.040 T         4
-3.6 Gb/s     +0.2 %   24     0.074 T         4
-============ ======== ====== =============== ===================
+============ ======== ====== =============== =============== ===================
+Rate         Offset   Gates  Worst residual  Rms of the max  Gates above 0.03 T
+============ ======== ====== =============== =============== ===================
+1.92 Gb/s    -0.2 %   24     0.020 T         0.013 T         0
+1.92 Gb/s    0        24     0.025 T         0.015 T         0
+1.92 Gb/s    +0.2 %   24     0.022 T         0.013 T         0
+2.7 Gb/s     -0.2 %   24     0.023 T         0.014 T         0
+2.7 Gb/s     0        24     0.022 T         0.015 T         0
+2.7 Gb/s     +0.2 %   24     0.020 T         0.015 T         0
+3.6 Gb/s     -0.2 %   24     0.022 T         0.014 T         0
+3.6 Gb/s     0        24     0.020 T         0.013 T         0
+3.6 Gb/s     +0.2 %   24     0.022 T         0.015 T         0
+============ ======== ====== =============== =============== ===================
 
-The test fails on 15 of its 216 gates, and no gate slips. With a fixed
-count of four blocks in n it failed on 19, and with the exact load one cycle
-later also on 19, two of them at 1.92 Gb/s and 12 at 3.6 Gb/s. The design
-before the changes of the zero-phase start section, run on the same
-stimulus, failed on 21 of them. The correction of the early phase for a wrap of
-e2 - e1 lowered the mean residual maximum of the 3.6 Gb/s - 0.2 % gates
-from 0.026 T to 0.020 T. The failing gates are those of the noise of the
-zero-phase start described above, so the target of 0.03 T within 300 T is
-not met at this SNR in about one gate in fourteen.
+No gate of the 216 passes 0.03 T, and no gate slips. The simulator gave
+the same worst residual, 0.0251 T. The two-window start
+failed 15 of them, up to 0.074 T. The table gives the steps of the fit as
+they were built, on the same stimulus, each with the figures it gave.
 
-The error was split by rate with the group means of every gate at fixed
-T-samples. The loop starts 12 cycles after the exact load, at T-sample 360
-at 3.6 Gb/s, so every group up to there carries the load alone. The rms of
-the group means over the 72 gates of a rate was 0.015 T at T-sample 288 at
-2.7 Gb/s, and 0.018 T at T-sample 288 and 0.021 T at T-sample 352 at
-3.6 Gb/s, with means below 0.003 T. The worst group of every failing gate
-lies between T-samples 276 and 388. Between the load and the loop start the
-error of a failing gate grows by up to 0.003 T a group, which is the drift
-error of the preload. That error had an rms of 0.007 % of nco_step (7e-5 T
-a T-sample) and a maximum of 0.020 %. A floating-point model of the test's
-channel with ideal interpolation gives a phase noise of 0.0048 T for one
-48 T window, and the two-window extrapolation to T-sample 284 multiplies it
-by 3.1, to 0.015 T.
+============================================== ===================== ===============
+Version                                        Gates above 0.03 T    Worst residual
+============================================== ===================== ===============
+Skipped T-instants not counted in c(x)         48 of 216             0.47 T
+Correction in force carried by the newest      7 of 216              0.039 T
+slope over the six cycles
+Phase step weights of the next window's cycle  6 of 216              0.038 T
+Weights held for cycle 4, loop from the next   1 of 216              0.030 T
+cycle after the fit
+Loop from twelve cycles after the fit          0 of 216              0.025 T
+============================================== ===================== ===============
 
-The unit test prints, with the plusarg +zps_report, e1, e2 and the drift of
-each gate next to the mean error of the T-samples of each window, the true
-drift and the first checked group. The table gives the rms over the 72 gates
-of each rate of timing_residual_sweep. The columns without noise come from
-the same stimulus with the noise set to zero, which the test suite does not
-run. The load error is the first checked group less the error that e2 and
-the drift predict for it, which is what the load arithmetic adds.
+Without the twelve cycles the failing gates of timing_loop (2.56 Gb/s,
+0.034 T) and timing_phase_sweep (3.6 Gb/s, 0.033 T) ended the fit within
+0.01 T and then moved about 0.05 T in 100 T-samples. The proportional path
+acted on the errors in flight from the T-samples before the last
+corrections. Noise-free runs of the sweep stimulus on one seed, which the
+test suite does not make, left every gate within 0.007 T.
 
-========= ========== =========== =========== ========== =========== ===============
-Rate      e2 error   Drift error First group e2 error   Drift error Load error
-          with noise with noise  with noise  no noise   no noise    no noise, worst
-========= ========== =========== =========== ========== =========== ===============
-1.92 Gb/s 0.0053 T   8.4e-5      0.012 T     0.0027 T   1.7e-5      0.0081 T
-2.7 Gb/s  0.0053 T   6.8e-5      0.015 T     0.0018 T   2.8e-5      0.0028 T
-3.6 Gb/s  0.0053 T   8.0e-5      0.017 T     0.0016 T   2.7e-5      0.0020 T
-========= ========== =========== =========== ========== =========== ===============
-
-The drift errors are in T a T-sample. The noise of a window and of the drift
-agree with the floating-point model, so the two windows are used at their
-floor. With the fixed count of four blocks in n, the worst load error
-without noise was 0.023 T at 2.7 Gb/s and 0.017 T at 3.6 Gb/s, all of it in
-gates with cycles without samples at 0.2 % offset. At 1.92 Gb/s the loop
-starts near T-sample 260, ahead of the first checked group, so that group
-also holds the loop's first corrections and its load error is not that of
-the arithmetic alone.
-
-In the failing gate of timing_phase_sweep, e2 is 0.0157 T off and the drift
-1.2e-4 T a T-sample, which put the first checked group at -0.033 T. Without
-noise the same gate reads e2 0.0088 T off, the bias of the preamble's third
-harmonic that the quarter share leaves at T = 1.50 (see Zero-Phase Start).
-Forcing the share of the 2.56 Gb/s gates to 2/4 or 3/4 put this gate at
-0.017 T or 0.001 T, but moved the other 2.56 Gb/s gate from 0.003 T to
-0.010 T or 0.023 T. On the NCO's own mu pattern at T = 1.50, which starts
-each gate at mu = 0, the script's preamble model gives the shares 1/4 and
-2/4 worst errors of 0.0106 T and 0.0096 T, so the share was not changed.
-
-With the plusarg +true_drift the testbench holds the drift and the preload
-at the channel's true drift while the zero-phase start runs, so that only
-the errors of e1 and e2 reach the loads. The table compares that run, which
-the test suite does not make, with the design. Both simulators gave 0.0180 T
-for timing_phase_sweep.
-
-===================== ========================== ==========================
-Test                  Design                     True drift
-===================== ========================== ==========================
-timing_residual_sweep 15 of 216, worst 0.074 T   0 of 216, worst 0.028 T
-timing_phase_sweep    0.0330 T                   0.0180 T
-timing_slips_high     1 gate slips               No slip
-===================== ========================== ==========================
-
-The drift of the two windows therefore carries the whole shortfall of the
-three tests, and a design that meets them must measure the drift over a
-longer span than the 96 T between the windows.
-
-The exact load must land by T-sample 270 at 3.6 Gb/s and the early load
-before the sync mark at T-sample 256, so the second window cannot end after
-T-sample 152. Over T-samples 284 to 360, a least-squares line through any
-placement of two equal windows before T-sample 152 lowers the error by 6 %
-at best (windows of 52 T at 0 and 100), and a line through every T-sample
-from 8 to 152 by 6 % as well. Each cycle taken off the load path would let
-the windows end 7.5 T later and lower it by a further 6 to 8 %.
-
-A third window of 48 T, from T-sample 152 to 200 on the same accumulator as
-the first, was tried on the two-window loads. Its phase against the loaded
-line, d3 = e3 - e2 - nu * zps_len, gave a fine load of the phase and the
-integrator 6 to 12 cycles after the exact load. It lowered the rms of the
-group means after it from 0.021 T to 0.013 T at 3.6 Gb/s and the preload
-error from 0.0077 % to 0.0052 %, as the line through the three windows
-predicts. The fine load, however, lands at T-sample 308 at 3.6 Gb/s, after
-the first checked groups, and the errors in flight across it must be
-ignored for another loop latency, which starts the loop at T-sample 400
-instead of 360. The table gives the runs of this change and of a shorter
-loop blank, none of which was kept. These runs took the fixed count of four
-blocks in n.
-
-=============================================== ============== ======================
-Change                                          Residual sweep Other unit tests
-=============================================== ============== ======================
-Third window, gain of e1 and e3 alone           16 of 216      timing_loop fails,
-                                                               0.030 T at 2.56 Gb/s
-Third window, line through all three windows    13 of 216      timing_loop fails,
-                                                               0.042 T at 3.6 Gb/s
-Third window without the loop blank             32 of 216      timing_loop fails
-Third window, integrator only                   18 of 216      timing_slips_high
-                                                               still slips
-Loop blank after the early load only            22 of 216      11 of 72 at 3.6 Gb/s,
-                                                               10 of 72 at 2.7 Gb/s
-=============================================== ============== ======================
-
-The target therefore needs a shorter path from the second window to the
-loads or a longer preamble, and the present design keeps the two windows.
 
 Offset Stream and Pass
 ----------------------
@@ -903,9 +810,9 @@ The unit test timing_loop has options for slip runs, which the test suite
 does not use. gen.py --slips=SNR,GATES[,SEED[,RATE]] writes gates of 16,000
 data bits at PW50/T = 2.5 and 2.7 Gb/s unless RATE is given, with the noise
 set for the SNR of the stand-in equalizer at the ideal T-instants. The
-testbench option +drift_error=E adds E T per T-sample to the preload of the
-zero-phase start, with the sign alternating from gate to gate, which stands
-for a drift estimate that noise has put E off. +phase prints the phase of
+testbench option +drift_error=E adds E T per T-sample to every slope that
+the fit loads into the integrator, with the sign alternating from gate to
+gate, which stands for a final drift estimate that noise has put E off. +phase prints the phase of
 each gate in groups of 64 T. Such a run fails the checks of the test that
 its stimulus leaves out, and only its loop lines count.
 
@@ -1030,56 +937,27 @@ Slip Sweeps
 Three unit tests count slips at low SNR with gen.py --slip-sweep, in gates
 of 4,000 data bits at PW50/T = 2.5 on EPR4, and fail on any slip. The
 offset changes sign from gate to gate. timing_slips_drift adds a drift error
-of 7.5e-4 T per T-sample to the preload, with its sign alternating, the
-case that slipped in 2 of 60 gates of 16,000 bits with the gear (see the
-table above). The table gives the result.
+of 7.5e-4 T per T-sample to every slope that the fit loads, with its sign
+alternating, the case that slipped in 2 of 60 gates of 16,000 bits with the
+gear (see the table above). The table gives the Verilator run of make
+test-unit, with the largest residual max of a gate.
 
-================================== ===== ================ ===========
-Test                               Gates Offset           Slips
-================================== ===== ================ ===========
-timing_slips_low, 1.92 Gb/s, 12 dB 50    +-0.2 %          0
-timing_slips_high, 3.6 Gb/s, 12 dB 50    +-0.2 %          1 gate
-timing_slips_drift, 2.7 Gb/s,      60    0                0
+================================== ===== ======== ===== ==============
+Test                               Gates Offset   Slips Worst residual
+================================== ===== ======== ===== ==============
+timing_slips_low, 1.92 Gb/s, 12 dB 50    +-0.2 %  0     0.13 T
+timing_slips_high, 3.6 Gb/s, 12 dB 50    +-0.2 %  0     0.14 T
+timing_slips_drift, 2.7 Gb/s,      60    0        0     0.20 T
 13 dB, drift error 7.5e-4
-================================== ===== ================ ===========
+================================== ===== ======== ===== ==============
 
-The slipping gate of timing_slips_high (seed 32, -0.2 %) slips three times
-and reaches 0.49 T near T-sample 3,810 (five times near T-sample 850 with
-the exact load one cycle later), so timing_slips_high fails. The gates are a
-quarter of the length of the slip runs above, so slips after about T-sample
-4,300 are not counted.
-
-The trace of that gate shows the drift case of the Loop Slips section. The
-preload set the integrator to 0.137 % of nco_step against the 0.200 % of the
-channel, a drift error of 6.3e-4 T a T-sample. At 12 dB the preload error of
-the 50 gates had an rms of 0.024 % and this gate had the largest, 2.6 times
-the rms. The phase left the loads 0.16 T early and reached 0.19 T by the
-loop start at T-sample 360. With the gear on, the phase still slid by 0.03
-to 0.07 T every 64 T-samples and passed 0.3 T near T-sample 680, while the
-integrator stayed between 0.124 % and 0.145 % for the rest of the gate. The
-phase then turned by about 8e-4 T a T-sample to the gate end. The gear
-doubles both gains, and the table lists the factors tried in its place,
-none of which removes the slip.
-
-=========================================== ================= ==================
-Change                                      timing_slips_high timing_slips_drift
-=========================================== ================= ==================
-None (design)                               1 gate            0, worst 0.22 T
-Integral gain times 4 in the gear           1 gate            0, worst 0.25 T
-Integral gain times 8 in the gear, 3.6 Gb/s 2 gates           0, worst 0.22 T
-Proportional gain times 4 in gear, 3.6 Gb/s 1 gate            0, worst 0.22 T
-Both gains times 4 in the gear, 3.6 Gb/s    3 gates           0, worst 0.22 T
-Proportional gain times 4 in the gear       1 gate            11 gates
-Third window of the residual sweep          1 gate (another)  0, worst 0.23 T
-=========================================== ================= ==================
-
-The loop at 3.6 Gb/s is bound by its latency of 90 T, so higher gains ring,
-and four times the proportional gain at every rate also slipped one gate of
-timing_slips_low. The third window lowers the rms of the integrator's drift
-error at 12 dB from 0.023 % to 0.020 % at T-sample 400, but its largest
-error moves to another gate and grows to 0.091 %. Clipping d3 to 0.04 T
-removed that slip, while 0.02 T and 0.06 T did not, so the clip was taken
-as a property of this seed and not kept.
+With the two-window start, gate 32 of timing_slips_high (-0.2 %) slipped
+three times. Its preload had left a drift error of 6.3e-4 T a T-sample, 2.6
+times the rms of that start at 12 dB, and the loop at 3.6 Gb/s, bound by
+its latency of 90 T, could not take it up with the gear. Larger gear factors
+and a third window were tried then and did not remove the slip. The fit
+measures the drift over every window of the preamble, and the gate no
+longer slips.
 
 SNR Floor
 ---------
@@ -1168,42 +1046,32 @@ shows.
 ============================= ==========================================
 Figure                        Value
 ============================= ==========================================
-Worst slack                   +69.6 ps
-Worst path                    first_negative_r to the drift sum (exact
-                              load)
-Next paths                    +76.4 ps turns product to residual_t_r,
-                              +81.1 ps role_r to the window sums, +94.4 ps
-                              main sub-filter output, +95.1 ps offset
-                              sub-filter total
-Cells                         100,491, of them 14,622 registers
+Worst slack                   +40.4 ps
+Worst path                    rel_r of the tone sums through the lane
+                              masks into the count product of the
+                              record's window sums (part_g_r)
+Next paths                    +51.8 ps drift_r, +52.2 ps window_r of the
+                              record
+Cells                         125,530, of them 15,288 registers
 ============================= ==========================================
 
-The table is of the final sources, in which the exact load counts the
-blocks ahead of the NCO from their valid flags. That count has +413 ps of
-its own, and the run before it gave +33.0 ps on pick_second_r to the angle
-stage.
+The table is of the sources with the least-squares fit, from the make
+target synth with SYNTH_TOPS set to the timing unit. The first run of the
+fit met the clock by +12.4 ps on the window sums, and its corrections in
+the next runs missed it on three multiply-adds: the table row of the line
+constants read in the cycle of their multiply (-58.7 ps), the square of the
+reciprocal (-86.1 ps) and the reference and window mean products of the
+record (-53.4 ps and -78.6 ps). The row is now read a cycle ahead, and the
+three products take a second cycle, which they have to spare. The window
+sums then missed by -7.8 ps, and their width of 15 bits, the range of 16
+T-samples, closed it at +17.4 ps. The limit of skips to the windows then
+left the line's cycle 4 at -57.0 ps and the record's g at -23.1 ps, paths
+it does not touch. Cycle 4 now adds only the top 22 bits of its sum, and g
+is summed in a carry-save tree from a skip step registered a cycle ahead.
 
-Every product of the zero-phase start now ends in a register of its own
-(see Zero-Phase Start), from the Booth multiply-add and prefix adder of the
-common library. The drift and preload products that take e2 from the angle
-stage, with e1 in the addend, moved the exact load one cycle earlier. They
-added 1,667 cells and lowered the worst slack from +45.4 ps (integ_r to
-integ_r) to +33.0 ps, on a path that the change does not touch. A version
-that also took the early load one cycle earlier, by summing every
-whole-turn choice of D1 from the carry-save load while the turns are
-summed, passed timing_loop and missed by -145.7 ps from block_start_r to
-the NCO phase, so it was not kept. That path was not traced. Before
-that, the preload product had missed by -142.5 ps and the early load by
--38.5 ps. The loads leave the zero-phase start as
-moves of D, so that the loop filter does not negate them behind the early
-wrap (-21.5 ps before). The angle stage picks the window sum with a
-register of its own instead of the decode of the complete flags (-32.1 ps
-before). The target tap magnitudes of the slicer scale take a stage of
-their own (-0.3 ps before). The runs in between also missed by -61.2 ps on
-block_start_r to the NCO's offset select and by -14.0 ps on the NCO period
-to reach, paths that these changes do not touch and that met in the final
-run. The final run took the present NCO, sub-filter and Horner sources of
-the common arithmetic library.
+The two-window start that the fit replaces had met the clock by +69.6 ps
+with 100,491 cells, on its own drift sum. The fit adds about 26,000 cells,
+most of them in the eight multiplies of the line and the arctangent table.
 
 Before these changes the netlist missed by -21.6 ps at 0.97, on the path
 from u_nco.o_base_hot through the select into the first Horner stage, and met
@@ -1274,9 +1142,17 @@ to D three cycles after its block enters the slicer. With the repacker at
 its bound of three cycles and the equalizer at two, the loop latency is
 twelve cycles.
 
+The span of the fit was read from the trace of timing_loop at 3.6 Gb/s
+without cycles without samples. The last T-sample of a window left the unit
+in cycle 0 (o_window_last of the tone sums), the move entered D in cycle 6,
+and with the four cycles from D to the T-samples the first moved T-sample
+left in cycle 10, the first T-sample of the predicted position x_r + 48 /
+nco_step.
+
 The unit test reads signals inside the unit, because the ports do not show
-them: the NCO's valid, start, count, selects, mu, active and clamp flags for
-the T-instants, the zero-phase start's busy flag and load strobe, the loop filter's lane sum,
-and D of a second copy of the unit, which it forces for the latency check.
+them: the NCO's valid, start, count, selects, mu, active, clamp and skip
+flags for the T-instants, the fit's busy flag, windows, line and moves, the
+loop filter's lane sum, and D of a second copy of the unit, which it forces
+for the latency check.
 The residual phase at the ports will come from the capture unit's timing
 probe.

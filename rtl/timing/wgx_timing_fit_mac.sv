@@ -1,23 +1,20 @@
 // ---------------------------------------------------------------------------
-// wgx_timing_zps_mac.sv  Two-stage multiply-add of the zero-phase start
+// wgx_timing_fit_mac.sv  One-cycle multiply-add of the zero-phase fit
 // ---------------------------------------------------------------------------
 
-module wgx_timing_zps_mac #(
+module wgx_timing_fit_mac #(
     parameter int A_W = 8,
     parameter int B_W = 8,
     parameter int P_W = 16
 ) (
-    input  logic                  i_clk,
     input  logic signed [A_W-1:0] i_a,
     input  logic signed [B_W-1:0] i_b,
     input  logic signed [P_W-1:0] i_addend,
-    output logic signed [P_W-1:0] o_product
+    output logic signed [P_W-1:0] o_total
 );
 
   logic [P_W-1:0] sum;
   logic [P_W-1:0] carry;
-  logic [P_W-1:0] sum_r;
-  logic [P_W-1:0] carry_r;
   logic [P_W-1:0] total;
 
   // Booth rows in carry-save form
@@ -33,23 +30,16 @@ module wgx_timing_zps_mac #(
       .o_carry (carry)
   );
 
-  always_ff @(posedge i_clk) begin
-    sum_r   <= sum;
-    carry_r <= carry;
-  end
-
   // Carry-propagate add
   wgx_add_fast #(
       .WIDTH(P_W)
   ) u_add (
-      .i_a    (sum_r),
-      .i_b    (carry_r),
+      .i_a    (sum),
+      .i_b    (carry),
       .i_carry(1'b0),
       .o_sum  (total)
   );
 
-  always_ff @(posedge i_clk) begin
-    o_product <= total;
-  end
+  assign o_total = total;
 
 endmodule
