@@ -17,6 +17,7 @@ import channel  # noqa: E402
 import checker  # noqa: E402
 import prbs  # noqa: E402
 import reference  # noqa: E402
+import timing_fit  # noqa: E402
 
 CHECKS = []
 
@@ -398,6 +399,139 @@ def averager_edges_and_layout():
     response = averager.transition_response(exact, averager.pattern_signs("prbs7", 127))
     signs = averager.pattern_signs("prbs7", 127)
     assert response[0] == 3 * signs[(5 + 32) % 127]
+
+
+# ---------------------------------------------------------------------------
+# Zero-phase start fit
+# ---------------------------------------------------------------------------
+def preamble_wave(times, period, pw50_bits=2.0, amplitude=240.0, tone_only=False):
+    """Noise-free 1100 readback at `times` (samples), bit j centred at j * period.
+
+    With tone_only set only its fundamental is kept, as the interpolator
+    leaves it near the top rate, where the third harmonic lies above the
+    ADC Nyquist frequency.
+    """
+    def wave(at):
+        cells = np.arange(int(np.min(at) / period) - 64, int(np.max(at) / period) + 64)
+        nrz = np.where((cells // 2) % 2 == 0, 1.0, -1.0)
+        steps = (nrz - np.roll(nrz, 1)) / 2.0
+        edges = (cells - 0.5) * period
+        keep = steps != 0
+        t = np.asarray(at)[:, None] - edges[keep][None, :]
+        return amplitude * np.sum(steps[keep][None, :]
+                                  * channel.lorentzian(t, pw50_bits * period), axis=1)
+    if not tone_only:
+        return wave(times)
+    grid = (256 + np.arange(256) / 64.0) * period
+    rotation = np.exp(0.5j * np.pi * grid / period)
+    fundamental = 2.0 * np.mean(wave(grid) * rotation)
+    return np.real(fundamental * np.exp(-0.5j * np.pi * np.asarray(times) / period))
+
+
+@check
+def fit_phis_on_a_line():
+    # Drift of up to 0.002 T a T-sample and a starting phase of 0.3 T
+    for period, share_bound in ((2.0, 0.006), (3.84 / 3.6, 0.002)):
+        phase = 0.3
+        for slope in (0.0, 0.002, -0.002):
+            zero = np.zeros(16 * timing_fit.WINDOW)
+            samples = preamble_wave((np.arange(len(zero)) * (1 + slope) + phase) * period,
+                                    period, tone_only=period < 1.5)
+            phis = timing_fit.window_phis(samples, zero, 0.0, step=period)
+            assert not np.any(np.isnan(phis))
+            centre = np.arange(16) * timing_fit.WINDOW + 7.5
+            expected = phase + slope * centre
+            assert np.max(np.abs(phis - expected)) < share_bound, (period, slope, phis - expected)
+            value, per_window = timing_fit.line(phis)
+            assert abs(value - expected[0]) < share_bound
+            assert abs(per_window / timing_fit.WINDOW - slope) < 5e-5, per_window
+            assert np.allclose(timing_fit.sums_line(phis), (value, per_window))
+
+
+@check
+def fit_phis_split_windows():
+    # Corrections landing inside windows, one of them a skip: phi(j) as without them
+    period = 2.0
+    count = 8 * timing_fit.WINDOW
+    zero = np.zeros(count)
+    base = timing_fit.window_phis(preamble_wave((np.arange(count) + 0.3) * period, period),
+                                  zero, 0.0, step=period)
+    corrections = np.zeros(count)
+    corrections[45:] = 0.35
+    corrections[77:] = 0.2
+    skips = np.zeros(count, dtype=np.int64)
+    times = (np.arange(count) + 0.3 - corrections) * period
+    samples = preamble_wave(times, period)
+    phis = timing_fit.window_phis(samples, corrections, 0.0, step=period)
+    # The harmonic bias of a split window's two phases is corrected as one
+    assert np.max(np.abs(phis - base)) < 0.015, phis - base
+    # The same with the second correction a skip: one T-instant later, tone index advanced
+    skips[77:] = 1
+    times = (np.arange(count) + 0.3 - corrections + skips) * period
+    phis = timing_fit.window_phis(preamble_wave(times, period), corrections, 0.0, step=period,
+                                  skips=skips)
+    # The window holding the skip misses one tone index, so its sums keep part of the image
+    clean = np.arange(len(phis)) != 4
+    assert np.max(np.abs(phis - base)[clean]) < 0.015, phis - base
+    assert abs(phis[4] - base[4]) < 0.1, phis - base
+
+
+@check
+def fit_goal_and_weak_tone():
+    period = 2.0
+    count = 4 * timing_fit.WINDOW
+    zero = np.zeros(count)
+    samples = preamble_wave((np.arange(count) + 0.2) * period, period)
+    phis = timing_fit.window_phis(samples, zero, 0.5, step=period)
+    assert np.max(np.abs(timing_fit.wrap(phis - (0.2 - 0.5)))) < 0.01, phis
+    rng = np.random.default_rng(5)
+    noise = rng.normal(0.0, 6.0, count)
+    assert np.all(np.isnan(timing_fit.window_phis(noise, zero, 0.0, step=period)))
+    assert timing_fit.line([0.1, np.nan, 0.2]) is None
+
+
+@check
+def fit_gate_instants():
+    # Noise-free channel at both rate ends and +-0.2 %, starting phase over a T
+    for rate in (1.92, 3.6):
+        step = round(3.84 / rate * (1 << 28)) / float(1 << 28)
+        for offset in (-0.002, 0.002):
+            period = step / (1.0 + offset)
+            for phase in np.linspace(0.0, 1.0, 8, endpoint=False):
+                start = 800.0
+                true = start + (phase + np.arange(-4, 3000)) * period
+                true = true[true >= start - 2 * period]
+                end = start + 2000 * period
+                result = timing_fit.gate_instants(start, end, step, true)
+                assert len(result.corrections) == 14
+                for c in result.corrections:
+                    assert 8.0 * c.cycle <= result.times[c.sample] < 8.0 * c.cycle + 8.0
+                settled = result.times[result.fit_end - 40:result.fit_end]
+                error = timing_fit.true_error(settled, true)
+                assert np.max(np.abs(error)) < 0.01, (rate, offset, phase, error)
+                assert abs(result.corrections[-1].slope - offset / (1 + offset)) < 2e-5
+                inside = np.count_nonzero((true >= start) & (true < end))
+                first = int(np.argmax(true >= start))
+                assert len(result.times) == inside - result.shift + first
+                assert abs(result.shift - first) <= 1, (rate, offset, phase)
+
+
+@check
+def fit_erased_and_short():
+    step = 3.84 / 3.6
+    start = 800.0
+    true = start + (0.4 + np.arange(0, 3000)) * step
+    end = start + 2000 * step
+    erased = timing_fit.gate_instants(start, end, step, true, weak=range(16))
+    assert not erased.corrections
+    assert np.allclose(erased.times, start + np.arange(len(erased.times)) * step)
+    # Two usable windows are not enough
+    two = timing_fit.gate_instants(start, end, step, true, weak=range(2, 16))
+    assert not two.corrections
+    # A gate ending inside the fit keeps the corrections it reached
+    short = timing_fit.gate_instants(start, start + 150 * step, step, true)
+    assert 0 < len(short.corrections) < 14
+    assert short.times[-1] < start + 150 * step
 
 
 def main():
