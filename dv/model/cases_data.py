@@ -623,8 +623,8 @@ def histo_path(build_dir):
     The model has no bit-exact interpolator, so each histogram is judged by
     its sample count (within one T-sample a gate), its mean and rms, and the largest distance
     between its distribution and the model's, with the bounds of the check.
-    The model takes the T-samples before the zero-phase start's load at the
-    free-running phase and every later one at its true T-instant.
+    The model takes the T-samples of the zero-phase start's fit where its
+    corrections place them and every later one at its true T-instant.
     """
     return histo_path_case(build_dir, samples=4300, settled_only=False)
 

@@ -11,6 +11,7 @@ import channel
 import checker
 import reference
 import script as scr
+import timing_fit
 from bench import nco_step
 
 # ---------------------------------------------------------------------------
@@ -296,41 +297,48 @@ def t_instants(bench, info, offset_bits=0.0):
     return span + offset_bits * bench.config.bit_period
 
 
-# Zero-phase start at the reset value of TR_ZPS
-ZPS_START = 8
-ZPS_LEN = 48
-ZPS_SPACING = 96
-ZPS_LOAD_CYCLES = 12
+def fit_weak_windows(bench, info, fit_start=timing_fit.FIT_START,
+                     fit_len=timing_fit.FIT_LEN):
+    """Fit windows over media without a transition, which read no tone."""
+    bits = bench.track.bits()
+    count = min(fit_len // timing_fit.WINDOW, timing_fit.MAX_WINDOWS)
+    weak = []
+    for j in range(count):
+        first = info.first_sample_bit + fit_start + timing_fit.WINDOW * j
+        window = bits[first:first + timing_fit.WINDOW]
+        if len(window) == 0 or np.all(window == window[0]):
+            weak.append(j)
+    return weak
 
 
-def zps_load_sample(bench):
-    """First T-sample of a gate that the zero-phase start's early load moves.
+def fit_instants(bench, info, fit_start=timing_fit.FIT_START, fit_len=timing_fit.FIT_LEN,
+                 span=timing_fit.SPAN_CYCLES, enable=True):
+    """T-instants of a gate with the zero-phase start's fit, as timing_fit.Instants.
 
-    The load takes effect in the twelfth cycle after the one that holds the
-    last T-sample of the second window, and the T-samples before it are
-    taken on the free-running NCO from the gate's first sample.
+    The NCO starts at the gate's first sample with nco_step, and every
+    window reads the phase of the channel's own T-instants.
     """
+    true = bench.sample_times(info)
+    low = max(info.first_sample_bit - 8, 0)
+    true = true[low:info.last_sample_bit + 8]
     step = nco_step(bench.config.rate_gbps) / float(1 << 28)
-    last = ZPS_START + ZPS_SPACING + ZPS_LEN - 1
-    cycle = int(np.floor(last * step / channel.LANES)) + ZPS_LOAD_CYCLES
-    return int(np.ceil(cycle * channel.LANES / step))
+    return timing_fit.gate_instants(info.rise_cycle * channel.LANES,
+                                    info.fall_cycle * channel.LANES, step, true,
+                                    fit_start=fit_start, fit_len=fit_len, span=span,
+                                    weak=fit_weak_windows(bench, info, fit_start, fit_len),
+                                    enable=enable)
 
 
 def acquiring_instants(bench, info):
-    """Instants of every T-sample of a gate, those before the early load included.
+    """Instants of every T-sample of a gate, those of the fit included.
 
-    Until the load the NCO runs from the gate's first sample at nco_step.
-    The load then moves the phase onto the true T-instants by less than half
-    a T, so a gate whose first true T-instant lies more than T / 2 after its
-    first sample gains one T-sample. Returns the instants and that count.
+    Up to the third window's correction the NCO runs from the gate's first
+    sample at nco_step. The corrections then move it onto the true
+    T-instants, adding or skipping T-instants on the way. Returns the
+    instants and the count of T-samples beyond the gate's bit cells.
     """
-    true = t_instants(bench, info)
-    step = nco_step(bench.config.rate_gbps) / float(1 << 28)
-    start = info.rise_cycle * channel.LANES
-    load = zps_load_sample(bench)
-    extra = int(true[0] - start > 0.5 * bench.config.bit_period)
-    free = start + np.arange(load) * step
-    return np.concatenate([free, true[load - extra:]]), extra
+    result = fit_instants(bench, info)
+    return result.times, len(result.times) - len(bench.detected(info))
 
 
 def path_samples(bench, stimulus, info, fe_gain, taps, phase_bits=0.0, offset_bits=0.0,
@@ -339,8 +347,8 @@ def path_samples(bench, stimulus, info, fe_gain, taps, phase_bits=0.0, offset_bi
 
     The interpolation is band-limited, so the instance's polynomial
     interpolator and its residual phase differ from it by a bounded amount.
-    With acquiring set, the T-samples before the zero-phase start's load are
-    taken at the free-running phase, and yhat of every T-sample comes from a
+    With acquiring set, the T-samples of the zero-phase start's fit are
+    taken where its corrections place them, and yhat of every T-sample comes from a
     floating-point Viterbi detector on y, as the detector's decisions stand
     in for the reference bits before lock.
     """
