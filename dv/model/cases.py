@@ -1029,3 +1029,4 @@ import cases_data  # noqa: E402,F401
 import cases_average  # noqa: E402,F401
 import cases_cover  # noqa: E402,F401
 import cases_spec  # noqa: E402,F401
+import cases_fit  # noqa: E402,F401

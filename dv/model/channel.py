@@ -142,7 +142,8 @@ class Track:
 
     def gate(self, pattern="prbs7", samples=None, cycles=None, preamble=256, lead=16,
              edits=(), gap_cycles=64, rise_cycle=None, tail_bits=16, sync=True,
-             start=0, data_level=None, noise_rms=None, instant=0.0, dc_level=None):
+             start=0, data_level=None, noise_rms=None, instant=0.0, dc_level=None,
+             preamble_level=None, ends_in_preamble=False, end_slack=0.5):
         """Write one sector and open the read gate over it.
 
         The gate rises `lead` bits into the preamble, so `preamble` bits of
@@ -150,8 +151,10 @@ class Track:
         `cycles` cycles. Data are pattern positions `start` onward with
         `edits` applied as `apply_edits` describes. With sync False the mark
         is replaced by more preamble, and an integer writes that mark. With
-        data_level set the data area is erased to that level. noise_rms
-        overrides the channel noise around this gate.
+        data_level set the data area is erased to that level, and with
+        preamble_level set the preamble. With ends_in_preamble set the gate
+        may close before the mark. The last T-instant sits end_slack T before
+        the gate end. noise_rms overrides the channel noise around this gate.
         """
         config = self.config
         period_samples = config.bit_period
@@ -162,7 +165,7 @@ class Track:
 
         # Sector phase puts the last T-instant half a T before the gate end
         offset = instant * period_samples
-        end_time = fall * LANES - 0.5 * period_samples - config.start_phase - offset
+        end_time = fall * LANES - end_slack * period_samples - config.start_phase - offset
         last_bit = int(np.floor(end_time / period_samples))
         phase = end_time - last_bit * period_samples
         first_time = rise * LANES - config.start_phase - phase - offset
@@ -172,7 +175,10 @@ class Track:
             raise ValueError("gate overlaps the previous sector")
         self._append(np.zeros(preamble_bit - self.length, dtype=np.uint8), phase)
 
-        self._append(preamble_bits(preamble + lead), phase)
+        if preamble_level is None:
+            self._append(preamble_bits(preamble + lead), phase)
+        else:
+            self._append(np.full(preamble + lead, preamble_level, dtype=np.uint8), phase)
         sync_bit = self.length
         if sync is True:
             self._append(sync_mark_bits(), phase)
@@ -183,7 +189,9 @@ class Track:
         data_bit = self.length
         data_bits = last_bit - data_bit + 1
         if data_bits <= 0:
-            raise ValueError("gate too short for its preamble")
+            if not ends_in_preamble:
+                raise ValueError("gate too short for its preamble")
+            data_bits = 0
 
         expected = prbs.pattern_bits(pattern, data_bits + tail_bits + 64, start, self.user)
         written = apply_edits(expected, list(edits), self.rng)

@@ -14,18 +14,16 @@ LANES = 8
 WINDOW = 16
 MAX_WINDOWS = 32
 FIRST_CORRECTION = 2
-SLOPE_LIMIT = 0.002
+SLOPE_LIMIT = 2.0 ** -9 + 2.0 ** -12
 SPAN_CYCLES = 10
-REDUCE = False
+STEP_DELAY = 3
 
 # Reset value of TR_FIT
 FIT_START = 8
-FIT_LEN = 256
+FIT_LEN = 240
 
-# A window whose tone magnitude |I + jQ| lies below this many T-sample LSB a
-# T-sample has no usable phase. The noise of an erased preamble gives about
-# 0.4 of its rms a T-sample, the preamble of the calibrated channel over 100.
-WEAK_TONE = 8.0
+# Larger folded tone sum of a usable window
+WEAK_TONE = 128
 
 # Harmonic bias share in quarters, with the T in samples from which each applies
 SHARE_FROM = (1.41, 1.51, 1.61, 1.74)
@@ -90,10 +88,22 @@ def bias_share(step):
     return sum(step >= t for t in SHARE_FROM) / 4.0
 
 
+def folded(z):
+    """(x, y) of a phasor turned into the first quadrant, negations as one's complements."""
+    i, q = z.real, z.imag
+    if i >= 0 and q >= 0:
+        return i, q
+    if i < 0 and q >= 0:
+        return q, -i - 1
+    if i < 0:
+        return -i - 1, -q - 1
+    return -q - 1, i
+
+
 def window_phase(values, tones, goal, step=None):
     """Sampling error of one window in T against the goal, or None for a weak tone."""
     z = tone(values, tones)
-    if abs(z) < WEAK_TONE * len(values):
+    if max(folded(z)) < WEAK_TONE:
         return None
     measured = tone_phase(z)
     share = bias_share(step)
@@ -148,12 +158,16 @@ def window_phis(samples, corrections, goal, step=None, skips=None):
 # Line
 # ---------------------------------------------------------------------------
 def line(phis):
-    """Least-squares line through the usable phi(j): (value at j = 0, slope a window)."""
+    """Least-squares line through the usable phi(j): (value at the first, slope a window).
+
+    Usable windows are numbered in their order and taken as 16 T-samples
+    apart, weak windows between them left out.
+    """
     phis = np.asarray(phis, dtype=np.float64)
-    index = np.nonzero(~np.isnan(phis))[0]
-    if len(index) < FIRST_CORRECTION + 1:
+    usable = phis[~np.isnan(phis)]
+    if len(usable) < FIRST_CORRECTION + 1:
         return None
-    slope, value = np.polyfit(index.astype(np.float64), phis[index], 1)
+    slope, value = np.polyfit(np.arange(len(usable), dtype=np.float64), usable, 1)
     return float(value), float(slope)
 
 
@@ -219,20 +233,18 @@ def ideal_measure(true):
 
 
 def gate_instants(start, end, step, true, fit_start=FIT_START, fit_len=FIT_LEN,
-                  span=SPAN_CYCLES, weak=(), measure=None, enable=True, reduce=REDUCE):
+                  span=SPAN_CYCLES, weak=(), measure=None, enable=True, record_skips=True):
     """T-instants from a gate's first sample `start` to its end `end` (both in samples).
 
     The NCO runs at `step` samples a T-sample from the gate's first sample
-    and the fit corrects it after every usable window from the third, from
-    the cycle `span` cycles after the one holding the window's last
-    T-sample. `true` holds the channel's T-instants, from which the windows
-    read their phase unless `measure` (window times and true indices to
-    phase in T) is given. Windows listed in `weak` have no usable tone. With
-    `reduce` set the difference between the line and the correction in
-    force is taken to within half a T before it is applied. A skip
-    advances the tone index, and the correction in force is counted against
-    the free-running T-instant of that index, so the skipped T does not
-    enter phi(j).
+    and the fit corrects its phase after every usable window from the
+    third, in the cycle `span` cycles after the one holding the window's
+    last T-sample, and its step STEP_DELAY cycles later. `true` holds the
+    channel's T-instants, from which the windows read their phase unless
+    `measure` (window times and true indices to phase in T) is given.
+    Windows listed in `weak` have no usable tone. A skip advances the tone
+    index, and the correction in force c(x) holds the skipped T unless
+    record_skips is cleared.
 
     After the last correction the T-samples sit on the true T-instants
     nearest the corrected NCO, which gives `shift`, the true index less the
@@ -248,38 +260,44 @@ def gate_instants(start, end, step, true, fit_start=FIT_START, fit_len=FIT_LEN,
     origin = int(np.argmin(np.abs(true - start)))
     times = []
     ticks = []
-    phis = np.full(count, np.nan)
+    phis = []
     corrections = []
     pending = []
+    steps = []
     margin = 0.5
     t = float(start)
     rate = float(step)
     skips = 0
-    previous = None
     k = 0
+
+    def in_force(index, at, skipped):
+        return (start + (index + (0 if record_skips else skipped)) * step - at) / step
+
     while True:
+        cycle = int(np.floor(t / 8.0))
+
+        # Step of a correction three cycles on
+        while steps and cycle >= steps[0][0]:
+            rate = steps.pop(0)[1]
 
         # Correction landing in this T-sample's cycle
-        if pending and t >= 8.0 * pending[0][0]:
-            cycle, j = pending.pop(0)
-            fit = line(phis[:j + 1])
-            value = fit[0] + fit[1] * ((k - fit_start - 7.5) / WINDOW)
+        if pending and cycle >= pending[0][0]:
+            landing, window, fit = pending.pop(0)
+            centre = fit_start + WINDOW * window + 7.5
+            value = fit[0] + fit[1] * (fit[2] - 1 + (k - centre) / WINDOW)
             slope = float(np.clip(fit[1] / WINDOW, -SLOPE_LIMIT, SLOPE_LIMIT))
+            difference = float(wrap(value - in_force(k, t, skips)))
             phase = t - 8.0 * cycle
-            in_force = (start + (k + skips) * step - t) / step
-            difference = value - in_force
-            if reduce:
-                difference = float(wrap(difference))
             moved = phase - difference * step
             margin = min(margin, abs(moved) / step)
             skipped = moved < 0
             if skipped:
-                moved += step
+                moved += rate
                 skips += 1
             t = 8.0 * cycle + moved
-            rate = step * (1.0 - slope)
-            applied = (start + (k + skips) * step - t) / step
-            corrections.append(Correction(j, k, cycle, value, applied, slope, skipped))
+            steps.append((cycle + STEP_DELAY, step * (1.0 - slope)))
+            corrections.append(Correction(window, k, cycle, value, in_force(k, t, skips), slope,
+                                          skipped))
         if t >= end:
             break
         times.append(t)
@@ -287,22 +305,23 @@ def gate_instants(start, end, step, true, fit_start=FIT_START, fit_len=FIT_LEN,
 
         # Window end
         if fit_start <= k < last_window and (k - fit_start) % WINDOW == WINDOW - 1:
-            j = (k - fit_start) // WINDOW
-            if j not in weak:
-                first = k - WINDOW + 1
-                window = np.asarray(times[first:])
-                advance = np.asarray(ticks[first:]) - origin
-                in_force = (start + advance * step - window) / step
-                measured = measure(window, np.asarray(ticks[first:]))
-                phi = measured + float(np.mean(in_force))
-                if previous is None:
-                    margin = min(margin, 0.5 - abs(measured))
+            window = (k - fit_start) // WINDOW
+            first = k - WINDOW + 1
+            if window not in weak:
+                held = np.asarray(times[first:])
+                index = np.arange(first, k + 1)
+                measured = measure(held, np.asarray(ticks[first:]))
+                advance = np.asarray(ticks[first:]) - origin - index
+                phi = measured + float(np.mean(in_force(index, held, advance)))
+                if phis:
+                    phi = phis[-1] + float(wrap(phi - phis[-1]))
                 else:
-                    phi += np.round(previous - phi)
-                phis[j] = phi
-                previous = phi
-                if np.count_nonzero(~np.isnan(phis)) > FIRST_CORRECTION:
-                    pending.append((int(np.floor(t / 8.0)) + span, j))
+                    margin = min(margin, 0.5 - abs(measured))
+                    phi = float(wrap(phi))
+                phis.append(phi)
+                if len(phis) > FIRST_CORRECTION:
+                    fit = line(phis)
+                    pending.append((cycle + span, window, (fit[0], fit[1], len(phis))))
         k += 1
         t += rate
 
@@ -320,5 +339,5 @@ def gate_instants(start, end, step, true, fit_start=FIT_START, fit_len=FIT_LEN,
         times = np.concatenate([times[:fit_end], tail])
     if len(times):
         margin = min(margin, (end - times[-1]) / step, (times[-1] + step - end) / step)
-    return Instants(times=times, phis=phis, corrections=corrections, fit_end=fit_end,
-                    shift=shift, margin=float(margin))
+    return Instants(times=times, phis=np.asarray(phis), corrections=corrections,
+                    fit_end=fit_end, shift=shift, margin=float(margin))
