@@ -168,7 +168,7 @@ stream_behind_capture        Stream priority behind a capture drain at 60 % acce
 histo_adc,                   Histograms of the ADC and front-end sources against the model,
 histo_frontend               clamping, several gates
 histo_path                   The path histograms on 4,300-T gates, with the model's T-samples
-                             before the zero-phase start's load at the free-running phase
+                             of the zero-phase start's fit where its corrections place them
 histo_path_settled           The path histograms on 16,000-T gates, judged from bit 300 of the
                              preamble on
 histo_beside_measures        A histogram beside running and queued measures with a new setup
@@ -181,6 +181,19 @@ scope_abort,                 Aborts mid-fill and mid-drain, two scopes to separa
 scope_queued
 timing_low_slow and          Residual phase error at the ports through the timing probe at both
 three more                   rate ends and both ends of the offset range
+fit_short_gate               A gate that ends inside the zero-phase start's fit and a whole gate
+                             at 3.6 Gb/s: T-sample counts of both exactly as the model's fit
+                             gives them, and on the timing probe the whole gate's NCO phase on
+                             nco_step from P = 0 with the integrator at zero up to its third
+                             window, then its first correction within 10 cycles at the
+                             model's phase
+fit_erased_preamble          An erased preamble at 2.7 Gb/s loads no phase: on the timing
+                             probe the NCO phase stays on nco_step and the integrator at zero
+                             through the fit's last T-sample, while a whole gate after it
+                             shows the model's first correction
+fit_drop_then_measure        A gate dropping inside the fit and a whole gate 64 cycles later at
+                             1.92 Gb/s, one measure over both exact (the first a sync miss)
+                             and a histogram counting the T-samples of both exactly
 engines_together,            All four engines in the same gates, an abort with all four active,
 engines_abort,               and a reset with all four active followed by an access in the
 engines_reset                first cycle after reset
