@@ -125,13 +125,13 @@ def window_phis(samples, corrections, goal, step=None, skips=None):
     """phi(j) in T of every window of the fit, unwrapped, NaN for a weak window.
 
     samples holds the T-sample values of the windows in order, and
-    corrections the correction in force at each of them, in T, as the unit
-    records it (the NCO moved the T-instant that much earlier than the
-    free-running one, so a skipped T-instant shows as a fall by one T).
-    A skip advances the tone index by one. skips gives that advance per
-    T-sample, or it is taken from falls of the correction by more than
-    T / 2. step (T in samples) sets the harmonic bias share, none if left
-    out.
+    corrections c(x) = x - t(x) / nco_step at each of them, in T: the NCO
+    placed the T-instant that much earlier than the free-running one, and
+    a skipped T-instant shows as a fall by one T. A skip advances the tone
+    index by one. skips gives that advance per T-sample, or it is taken
+    from falls of c(x) by more than T / 2. step (nco_step in samples) sets
+    the harmonic bias share, none if left out. The arctangent table and the
+    reciprocal of nco_step are taken exact.
     """
     samples = np.asarray(samples, dtype=np.float64)
     corrections = np.asarray(corrections, dtype=np.float64)
@@ -147,10 +147,9 @@ def window_phis(samples, corrections, goal, step=None, skips=None):
         if measured is None:
             continue
         phi = measured + float(np.mean(corrections[part]))
-        if previous is not None:
-            phi += np.round(previous - phi)
-        phis[j] = phi
-        previous = phi
+        base = 0.0 if previous is None else previous
+        phis[j] = base + float(wrap(phi - base))
+        previous = phis[j]
     return phis
 
 
