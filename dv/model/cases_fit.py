@@ -112,9 +112,10 @@ def judge_probe(rows, step, free_cycles, load=None):
 
     The NCO phase must follow nco_step from P = 0 and the integrator must
     stay zero for free_cycles cycles. With load given as (cycle of the
-    third window's last T-sample, values by span), the first cycle that
-    leaves the free-running phase must lie 1 to 10 cycles after that
-    cycle, and its move must equal the model's correction for that span.
+    third window's last T-sample, values by span), the first cycle whose
+    T-instants leave the free-running phase must lie at most 10 cycles
+    after that cycle, and the move must equal the model's correction for
+    that span modulo T.
     """
     phase = [signed(int(r[3]) | (int(r[4]) << 16) | ((int(r[5]) & 3) << 32), 34)
              for r in rows]
@@ -140,17 +141,20 @@ def judge_probe(rows, step, free_cycles, load=None):
     moved = next((c for c in range(len(phase)) if phase[c] != free[c + lead]), None)
     if moved is None:
         return [f"the NCO phase never leaves the free-running one in {len(phase)} cycles"], None
-    span = moved + lead - third
+
+    # P leaves out the correction register, so a correction that moves the
+    # T-instants of cycle n shows in the phase of cycle n + 1
+    span = moved + lead - 1 - third
     if span not in values:
-        return [f"first correction in cycle {moved + lead}, {span} cycles after the third "
-                f"window's last T-sample (at most {max(SPANS)})"], span
+        return [f"first correction in cycle {moved + lead - 1}, {span} cycles after the "
+                f"third window's last T-sample (expected {max(SPANS)})"], span
     seen = (phase[moved] - free[moved + lead]) / float(step)
     miss = float(timing_fit.wrap(seen + values[span]))
     print(f"check: first correction {span} cycles after the third window, "
-          f"{-seen:+.4f} T (model {values[span]:+.4f} T modulo T)")
+          f"{float(timing_fit.wrap(-seen)):+.4f} T (model {values[span]:+.4f} T)")
     if abs(miss) > FIRST_CORRECTION_BOUND:
-        errors.append(f"first correction moves the NCO by {-seen:+.4f} T, the model "
-                      f"{values[span]:+.4f} T modulo T")
+        errors.append(f"first correction moves the NCO by {float(timing_fit.wrap(-seen)):+.4f} T, "
+                      f"the model {values[span]:+.4f} T, both modulo T")
     return errors, span
 
 
@@ -309,19 +313,13 @@ def check_fit_erased_preamble(gen_dir, run_dir):
 # ---------------------------------------------------------------------------
 # Gate dropping inside the fit, then a measured gate
 # ---------------------------------------------------------------------------
-@test
-def fit_drop_then_measure(build_dir):
-    """A gate that drops inside the fit and a whole gate 64 cycles later, at 1.92 Gb/s -0.2 %.
-
-    One measure owns both gates: the short one ends before its mark, a sync
-    miss, and the whole one is measured exactly. A histogram of both gates
-    counts their T-samples, exactly as the model's fit of each gives them.
-    """
+def drop_case(build_dir, short_samples, gap_cycles):
+    """One measure over a gate of short_samples T and a whole gate gap_cycles later."""
     bench = data_bench(1.92, -0.002)
     s = bench.script
     first, commit_model = commit_gate(bench, extra=fixed_loops(bench))
-    short, short_models = settled_gate(bench, "prbs15", short_cycles(bench, 150),
-                                       ends_in_preamble=True, gap_cycles=64)
+    short, short_models = settled_gate(bench, "prbs15", short_cycles(bench, short_samples),
+                                       ends_in_preamble=True, gap_cycles=gap_cycles)
     whole, whole_models = settled_gate(bench, "prbs15", short_cycles(bench, 4300),
                                        preamble=STREAM_PREAMBLE, gap_cycles=1500)
     per_gate = bench.checked_per_gate("prbs15", bench.target, [whole])[0]
@@ -347,3 +345,15 @@ def fit_drop_then_measure(build_dir):
         short_models[timing_fit.SPAN_CYCLES].corrections), bits=bits,
         sync_miss=model.counter("SYNC_MISS"))
     return finish(bench, build_dir)
+
+
+@test
+def fit_drop_then_measure(build_dir):
+    """A gate that drops inside the fit and a whole gate 64 cycles later, at 1.92 Gb/s -0.2 %.
+
+    One measure owns both gates: the short one ends before its mark, a sync
+    miss, and the whole one is measured exactly. A histogram of both gates
+    counts their T-samples, exactly as the model's fit of each gives them.
+    """
+    return drop_case(build_dir, 150, 64)
+
