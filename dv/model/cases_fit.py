@@ -41,13 +41,12 @@ def fit_models(bench, info):
 def settled_gate(bench, pattern, cycles, load=None, **kwargs):
     """A gate of about `cycles` cycles whose count the fit decides with margin.
 
-    The gate's corrections skip no T-instant, so the count does not hang on
-    how a window split by a skip is added back.
-
     Each try places the gate's last T-instant another fraction of a T
     before its end, or makes the gate a cycle longer, so that it samples
-    another starting phase. With load given as (low, high)
-    the first correction must also move the NCO by low to high T.
+    another starting phase. The gate's corrections must skip no T-instant,
+    so that its count does not hang on how a window split by a skip is
+    added back. With load given as (low, high) the first correction must
+    also move the NCO by low to high T.
     """
     saved = copy.deepcopy(bench.track)
     for extra in range(PLACEMENT_TRIES):
@@ -113,9 +112,8 @@ def judge_probe(rows, step, free_cycles, load=None):
     The NCO phase must follow nco_step from P = 0 and the integrator must
     stay zero for free_cycles cycles. With load given as (cycle of the
     third window's last T-sample, values by span), the first cycle whose
-    T-instants leave the free-running phase must lie at most 10 cycles
-    after that cycle, and the move must equal the model's correction for
-    that span modulo T.
+    T-instants leave the free-running phase must lie the span after that
+    cycle, and the move must equal the model's correction modulo T.
     """
     phase = [signed(int(r[3]) | (int(r[4]) << 16) | ((int(r[5]) & 3) << 32), 34)
              for r in rows]
