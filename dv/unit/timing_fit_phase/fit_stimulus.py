@@ -14,9 +14,9 @@ MODE_RESIDUAL = 1
 MODE_SPAN = 2
 MODE_WINDOWS = 4
 
-# Reset value of TR_FIT: the fit starts at T-sample 8 and covers 16 windows
+# Reset value of TR_FIT: the fit starts at T-sample 8 and covers 15 windows
 FIT_START = getattr(loop, "FIT_START", 8)
-FIT_LEN = getattr(loop, "FIT_LEN", 256)
+FIT_LEN = getattr(loop, "FIT_LEN", 240)
 
 
 class FitStream(loop.Stream):

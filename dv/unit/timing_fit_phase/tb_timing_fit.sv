@@ -228,8 +228,8 @@ module tb;
   int  moved_index[$];
   real moved_step [$];
   real rtl_phi    [$];
-  bit  load_pending;
-  real load_samples;
+  int  load_cycle [$];
+  real load_move  [$];
   int  negative_events;
   int  clamp_events;
   int  fit_end_index;
@@ -381,54 +381,64 @@ module tb;
 
   // A large correction shows as a step of the T-instants at exactly the
   // T-sample taken as the first one it moved, which checks the count above.
+  // Corrections that reach the NCO in one cycle add up, and a skip adds a T.
   task automatic check_moved_step(int g, int i);
     int  m;
+    real move;
     real step;
+    real skipped;
     real previous;
-    m = moved_index[i];
-    if ((moved_step[i] < 0 ? -moved_step[i] : moved_step[i]) < STEP_CHECK_MIN * period_start)
-      return;
+    m    = moved_index[i];
+    move = 0.0;
+    foreach (moved_index[other]) if (moved_index[other] == m) move += moved_step[other];
+    if ((move < 0 ? -move : move) < STEP_CHECK_MIN * period_start) return;
     if (m < 2 || m >= instants.size()) return;
-    step   = instants[m] - instants[m-1] - period_start - moved_step[i];
+    step     = instants[m] - instants[m-1] - period_start - move;
+    skipped  = step - period_start;
     previous = instants[m-1] - instants[m-2] - period_start;
-    if ((step < 0 ? -step : step) > STEP_CHECK_TOL || (previous < 0 ? -previous : previous) >
-        STEP_CHECK_TOL) begin
+    if (skipped < 0) skipped = -skipped;
+    if (step < 0) step = -step;
+    if (previous < 0) previous = -previous;
+    if ((step > STEP_CHECK_TOL && skipped > STEP_CHECK_TOL) || previous > STEP_CHECK_TOL) begin
       fail($sformatf(
            "gate %0d window %0d: correction of %0.4f samples not seen at T-sample %0d (%0.4f, %0.4f)",
-           g, i + FIT_FIRST, moved_step[i], m, step, previous));
+           g, i + FIT_FIRST, move, m, step, previous));
     end
   endtask
 
   // -------------------------------------------------------------------------
   // Window log for the model comparison
   // -------------------------------------------------------------------------
-  // The correction in force at a T-sample is its T-instant less that of a
-  // free-running NCO on the gate's starting step, in T, positive when the
-  // T-instant was moved later. A skipped T-instant therefore adds one T.
+  // The correction in force at T-sample x is c(x) = x - t(x) / nco_step, with
+  // t(x) its T-instant from the gate's first sample, so a T-instant placed
+  // later lowers it and a skipped one lowers it by one T.
   task automatic log_windows(int g);
-    int windows;
-    int goal_half;
+    int  windows;
+    int  goal_half;
+    real step;
+    real origin;
     windows   = windows_of(g);
     goal_half = gates[g].shift > 0.25 ? 1 : 0;
+    step      = real'(gates[g].step) / real'(1 << STEP_FRAC_W);
+    origin    = real'(gates[g].first_block * LANES);
     window_gates++;
-    $fdisplay(window_fd, "gate %0d %0.2f %0.4f %0.4f %0d %0d %0d", g, gates[g].rate,
-              gates[g].freq_offset, gates[g].start_fraction, goal_half, windows, rtl_phi.size());
+    $fdisplay(window_fd, "gate %0d %0.2f %0.4f %0.4f %0d %0d %0d %0.12f", g, gates[g].rate,
+              gates[g].freq_offset, gates[g].start_fraction, goal_half, windows, rtl_phi.size(),
+              step);
     for (int j = 0; j < windows; j++) begin
       string samples;
       string moves;
       samples = "";
       moves   = "";
       for (int i = 0; i < WINDOW_T; i++) begin
-        int  k;
-        real move;
+        int k;
         k = gates[g].fit_start + j * WINDOW_T + i;
         if (k >= values.size() || k >= instants.size()) begin
           fail($sformatf("gate %0d ends inside window %0d", g, j));
           return;
         end
-        move    = (instants[k] - instants[0] - real'(k) * period_start) / period_start;
         samples = {samples, $sformatf(" %0d", values[k])};
-        moves   = {moves, $sformatf(" %0.6f", move)};
+        moves   = {moves, $sformatf(" %0.6f", real'(k) - (instants[k] - origin) / step)};
       end
       $fdisplay(window_fd, "window %0d %0.6f", j, j < rtl_phi.size() ? rtl_phi[j] : 0.0);
       $fdisplay(window_fd, "samples%s", samples);
@@ -465,7 +475,6 @@ module tb;
     negative_gates = 0;
     slip_gates     = 0;
     window_gates   = 0;
-    load_pending   = 1'b0;
     load_files();
     window_fd = $fopen({run_dir, "/windows.txt"}, "w");
     rst_n = 1'b0;
@@ -538,7 +547,8 @@ module tb;
         moved_index.delete();
         moved_step.delete();
         rtl_phi.delete();
-        load_pending    = 1'b0;
+        load_cycle.delete();
+        load_move.delete();
         negative_events = 0;
         clamp_events    = 0;
         fit_end_index   = 0;
@@ -552,21 +562,24 @@ module tb;
     end
     if (`FIT_NCO.o_start) period_start = real'(`FIT_NCO_PERIOD) / real'(1 << STEP_FRAC_W);
 
-    // The candidates of this cycle carry the pending correction, and their
-    // T-instants leave the NCO next cycle.
-    if (load_pending && `FIT_NCO_ACTIVE) begin
-      moved_index.push_back(instants.size());
-      moved_step.push_back(load_samples);
+    // The candidates of this cycle carry every correction issued before it,
+    // and their T-instants leave the NCO next cycle.
+    if (load_cycle.size() != 0 && `FIT_NCO_ACTIVE) begin
       if (`FIT_NCO_CLAMP) clamp_events++;
-      load_pending  = 1'b0;
+      while (load_cycle.size() != 0 && load_cycle[0] < cycle) begin
+        moved_index.push_back(instants.size());
+        moved_step.push_back(load_move[0]);
+        void'(load_cycle.pop_front());
+        void'(load_move.pop_front());
+      end
       fit_end_index = instants.size() + LANES;
     end
     if (`FIT_LOAD) begin
-      if (load_pending) fail("fit correction issued before the previous one reached the NCO");
-      load_pending = 1'b1;
-      load_samples = real'(`FIT_LOAD_MOVE) / real'(1 << STEP_FRAC_W);
+      load_cycle.push_back(cycle);
+      load_move.push_back(real'(`FIT_LOAD_MOVE) / real'(1 << STEP_FRAC_W));
     end
-    if ((`FIT_BUSY || load_pending) && `FIT_NCO_ACTIVE && `FIT_NCO_PHASE < 0) negative_events++;
+    if ((`FIT_BUSY || load_cycle.size() != 0) && `FIT_NCO_ACTIVE && `FIT_NCO_PHASE < 0)
+      negative_events++;
     if (`FIT_PHI_VALID) rtl_phi.push_back(real'(`FIT_PHI) / `FIT_PHI_ONE);
 
     if (tv.start) begin

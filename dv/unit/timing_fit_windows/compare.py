@@ -2,6 +2,7 @@
 # compare.py  phi(j) of the timing unit against the fit model
 # ---------------------------------------------------------------------------
 
+import math
 import sys
 from pathlib import Path
 
@@ -9,14 +10,35 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 # Largest difference of one window's phi(j), in T, that the quantization of
-# the unit's phase arithmetic explains. The terms are listed in the
-# comparison's output.
-TOLERANCE_TERMS = {}
+# the unit's phase arithmetic explains. The arctangent term is the worst
+# angle error inside one cell of the 32 by 128 table on the normalized a and
+# b, taken at the cell centre. The bias term is that error times the
+# steepest slope of the harmonic bias, 0.19. The reciprocal term is the
+# table's error on c(x) within 1 T as the Sample Path Arithmetic document
+# bounds it. The last term is the mu truncation to 2^-10 samples of the
+# T-instants from which the testbench forms c(x), at a T of 1.064 samples.
+TOLERANCE_TERMS = {
+    "arctangent table": 0.0080,
+    "harmonic bias table": 0.0015,
+    "reciprocal of nco_step": 0.0010,
+    "logged T-instants": 0.0010,
+}
 TOLERANCE = sum(TOLERANCE_TERMS.values())
+
+SPLIT_STEP = 0.01
 
 
 def wrap(value):
     return value - round(value)
+
+
+def split_window(corrections):
+    """A correction reached the NCO inside the window.
+
+    c(x) falls by the step's drift across a window, well under 0.005 T, and
+    a correction moves it by far more.
+    """
+    return any(abs(b - a) > SPLIT_STEP for a, b in zip(corrections, corrections[1:]))
 
 
 def read_log(path):
@@ -30,7 +52,8 @@ def read_log(path):
                 gates.append(dict(number=int(words[1]), rate=float(words[2]),
                                   offset=float(words[3]), fraction=float(words[4]),
                                   goal=0.5 if int(words[5]) else 0.0, windows=int(words[6]),
-                                  rtl_count=int(words[7]), rtl=[], samples=[], corrections=[]))
+                                  rtl_count=int(words[7]), step=float(words[8]), rtl=[],
+                                  samples=[], corrections=[]))
             elif words[0] == "window":
                 gates[-1]["rtl"].append(float(words[2]))
             elif words[0] == "samples":
@@ -67,14 +90,18 @@ def main():
             continue
         samples = [v for window in gate["samples"] for v in window]
         corrections = [v for window in gate["corrections"] for v in window]
-        model = [float(v) for v in window_phis(samples, corrections, gate["goal"])]
+        model = [float(v) for v in window_phis(samples, corrections, gate["goal"],
+                                               step=gate["step"])]
         if len(model) != gate["windows"]:
             print(f"windows {label}: the model gave {len(model)} phases for "
                   f"{gate['windows']} windows")
             failed += 1
             continue
-        split = sum(1 for window in gate["corrections"]
-                    if max(window) - min(window) > 0.01)
+        if any(math.isnan(v) for v in model):
+            print(f"windows {label}: the model found a window without a usable tone")
+            failed += 1
+            continue
+        split = sum(1 for window in gate["corrections"] if split_window(window))
         differences = [wrap(r - m) for r, m in zip(gate["rtl"], model)]
         steps = [(gate["rtl"][j] - gate["rtl"][j - 1]) - (model[j] - model[j - 1])
                  for j in range(1, len(model))]
