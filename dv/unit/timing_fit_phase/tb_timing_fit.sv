@@ -9,21 +9,24 @@
 // ---------------------------------------------------------------------------
 // A fit correction leaves the fit in the cycle in which FIT_LOAD is high, and
 // the NCO takes it into its candidates in its first active cycle after that.
+// A clamp in that cycle cuts the correction, which a skip does not.
 `define FIT_NCO dut.u_nco
 `define FIT_NCO_ACTIVE dut.u_nco.active
-`define FIT_NCO_CLAMP dut.u_nco.clamp
+`define FIT_NCO_CLAMP (dut.u_nco.clamp && !dut.u_nco.skip)
+`define FIT_NCO_SKIP dut.u_nco.skip
 `define FIT_NCO_PHASE dut.u_nco.phase_r
 `define FIT_NCO_PERIOD dut.u_nco.period_r
-`define FIT_BUSY dut.u_zps.o_busy
-`define FIT_LOAD dut.zps_load
-`define FIT_LOAD_MOVE dut.zps_load_move
-// phi(j) of each window as the fit takes it into its sums, 65,536 is one T
-`define FIT_PHI_VALID 1'b0
-`define FIT_PHI 0
+`define FIT_BUSY dut.u_fit.o_busy
+`define FIT_LOAD dut.u_fit.o_move_load
+`define FIT_LOAD_MOVE dut.u_fit.o_move
+// phi(j) of each usable window in the cycle before the line takes it, with
+// 65,536 to one T
+`define FIT_PHI_VALID dut.u_fit.u_line.usable_r
+`define FIT_PHI (real'(dut.u_fit.u_line.phi_r) + real'(dut.u_fit.u_line.step_r))
 `define FIT_PHI_ONE 65536.0
 `define FIT_SETUP(setup, first, length) \
-  setup.zps_start = 12'(first); \
-  setup.zps_len = 8'(length)
+  setup.fit_start = 12'(first); \
+  setup.fit_len = 10'(length)
 
 module tb;
   import wgx_pkg::*;
@@ -232,11 +235,13 @@ module tb;
   real load_move  [$];
   int  negative_events;
   int  clamp_events;
+  int  skip_events;
   int  fit_end_index;
 
   // measured figures
   int  span_worst;
   int  span_windows;
+  int  steps_checked;
   int  span_histogram[int];
   int  residual_gates;
   int  residual_above;
@@ -310,9 +315,9 @@ module tb;
       end
     end
     $display(
-        "phase %0.2f Gb/s %0.2f %% start %0.4f T: %0d corrections, %0d clamped, %0d with P negative, %0d slips after the fit, residual max %0.4f T at T %0d",
+        "phase %0.2f Gb/s %0.2f %% start %0.4f T: %0d corrections, %0d skips, %0d clamped, %0d with P negative, %0d slips after the fit, residual max %0.4f T at T %0d",
         gates[g].rate, 100.0 * gates[g].freq_offset, gates[g].start_fraction,
-        moved_index.size(), clamp_events, negative_events, slips, worst, worst_at);
+        moved_index.size(), skip_events, clamp_events, negative_events, slips, worst, worst_at);
     name = $sformatf("%0.2f Gb/s %0.2f %%", gates[g].rate, 100.0 * gates[g].freq_offset);
     if (!case_gates.exists(name)) begin
       case_gates[name] = 0;
@@ -393,6 +398,7 @@ module tb;
     foreach (moved_index[other]) if (moved_index[other] == m) move += moved_step[other];
     if ((move < 0 ? -move : move) < STEP_CHECK_MIN * period_start) return;
     if (m < 2 || m >= instants.size()) return;
+    steps_checked++;
     step     = instants[m] - instants[m-1] - period_start - move;
     skipped  = step - period_start;
     previous = instants[m-1] - instants[m-2] - period_start;
@@ -469,6 +475,7 @@ module tb;
     failures       = 0;
     span_worst     = 0;
     span_windows   = 0;
+    steps_checked  = 0;
     residual_gates = 0;
     residual_above = 0;
     residual_worst = 0.0;
@@ -551,6 +558,7 @@ module tb;
         load_move.delete();
         negative_events = 0;
         clamp_events    = 0;
+        skip_events     = 0;
         fit_end_index   = 0;
       end else begin
         nco_block++;
@@ -566,6 +574,7 @@ module tb;
     // and their T-instants leave the NCO next cycle.
     if (load_cycle.size() != 0 && `FIT_NCO_ACTIVE) begin
       if (`FIT_NCO_CLAMP) clamp_events++;
+      if (`FIT_NCO_SKIP) skip_events++;
       while (load_cycle.size() != 0 && load_cycle[0] < cycle) begin
         moved_index.push_back(instants.size());
         moved_step.push_back(load_move[0]);
@@ -580,7 +589,7 @@ module tb;
     end
     if ((`FIT_BUSY || load_cycle.size() != 0) && `FIT_NCO_ACTIVE && `FIT_NCO_PHASE < 0)
       negative_events++;
-    if (`FIT_PHI_VALID) rtl_phi.push_back(real'(`FIT_PHI) / `FIT_PHI_ONE);
+    if (`FIT_PHI_VALID) rtl_phi.push_back(`FIT_PHI / `FIT_PHI_ONE);
 
     if (tv.start) begin
       values.delete();
@@ -619,8 +628,10 @@ module tb;
       string line;
       line = "";
       foreach (span_histogram[span]) line = {line, $sformatf(" %0d:%0d", span, span_histogram[span])};
-      $display("span summary: %0d windows, worst %0d cycles (limit %0d), cycles:windows%s",
-               span_windows, span_worst, SPAN_LIMIT, line);
+      $display(
+          "span summary: %0d windows, worst %0d cycles (limit %0d), cycles:windows%s, %0d corrections seen as a step of the T-instants",
+          span_windows, span_worst, SPAN_LIMIT, line, steps_checked);
+      if (steps_checked == 0) fail("no correction large enough to check the moved T-sample");
     end
     if (window_gates != 0) compare_windows();
     else $fclose(window_fd);
