@@ -53,13 +53,13 @@ module tb;
   // -------------------------------------------------------------------------
   // Clock, reset and the unit
   // -------------------------------------------------------------------------
-  logic                clk = 1'b0;
-  logic                rst_n;
-  fvec_t               fe;
-  gate_ctx_t           ctx;
-  yblk_t               ted;
-  tvec_t               tv;
-  timing_probe_t       probe;
+  logic          clk = 1'b0;
+  logic          rst_n;
+  fvec_t         fe;
+  gate_ctx_t     ctx;
+  yblk_t         ted;
+  tvec_t         tv;
+  timing_probe_t probe;
 
   always #1.0415 clk = ~clk;
 
@@ -163,11 +163,11 @@ module tb;
   // -------------------------------------------------------------------------
   // Stand-in repacker and equalizer
   // -------------------------------------------------------------------------
-  int    queue     [$];
-  int    history   [$];
+  int    queue         [          $];
+  int    history       [          $];
   logic  first_pending;
   logic  tag;
-  yblk_t ted_line  [TED_DELAY+1];
+  yblk_t ted_line      [TED_DELAY+1];
 
   task automatic standin_reset();
     queue.delete();
@@ -225,14 +225,14 @@ module tb;
   int  nco_gate;
   int  nco_block;
   real period_start;
-  real instants   [$];
-  int  values     [$];
-  int  tv_cycle   [$];
-  int  moved_index[$];
-  real moved_step [$];
-  real rtl_phi    [$];
-  int  load_cycle [$];
-  real load_move  [$];
+  real instants        [$];
+  int  values          [$];
+  int  tv_cycle        [$];
+  int  moved_index     [$];
+  real moved_step      [$];
+  real rtl_phi         [$];
+  int  load_cycle      [$];
+  real load_move       [$];
   int  negative_events;
   int  clamp_events;
   int  skip_events;
@@ -242,16 +242,16 @@ module tb;
   int  span_worst;
   int  span_windows;
   int  steps_checked;
-  int  span_histogram[int];
+  int  span_histogram  [int];
   int  residual_gates;
   int  residual_above;
   real residual_worst;
   int  negative_gates;
   int  slip_gates;
   int  window_gates;
-  int  case_gates[string];
-  int  case_above[string];
-  real case_worst[string];
+  int  case_gates      [string];
+  int  case_above      [string];
+  real case_worst      [string];
   int  window_fd;
 
   task automatic fail(string message);
@@ -316,8 +316,8 @@ module tb;
     end
     $display(
         "phase %0.2f Gb/s %0.2f %% start %0.4f T: %0d corrections, %0d skips, %0d clamped, %0d with P negative, %0d slips after the fit, residual max %0.4f T at T %0d",
-        gates[g].rate, 100.0 * gates[g].freq_offset, gates[g].start_fraction,
-        moved_index.size(), skip_events, clamp_events, negative_events, slips, worst, worst_at);
+        gates[g].rate, 100.0 * gates[g].freq_offset, gates[g].start_fraction, moved_index.size(),
+        skip_events, clamp_events, negative_events, slips, worst, worst_at);
     name = $sformatf("%0.2f Gb/s %0.2f %%", gates[g].rate, 100.0 * gates[g].freq_offset);
     if (!case_gates.exists(name)) begin
       case_gates[name] = 0;
@@ -331,8 +331,7 @@ module tb;
     if (worst > PHASE_LIMIT) begin
       case_above[name]++;
       residual_above++;
-      fail($sformatf("gate %0d residual phase error %0.4f T above %0.2f T", g, worst,
-                     PHASE_LIMIT));
+      fail($sformatf("gate %0d residual phase error %0.4f T above %0.2f T", g, worst, PHASE_LIMIT));
     end
     if (clamp_events != 0 || negative_events != 0) begin
       negative_gates++;
@@ -356,8 +355,8 @@ module tb;
     expected = windows_of(g) - FIT_FIRST;
     if (expected < 1) expected = 0;
     if (moved_index.size() != expected) begin
-      fail($sformatf("gate %0d: %0d corrections for %0d windows", g, moved_index.size(),
-                     windows_of(g)));
+      fail($sformatf(
+           "gate %0d: %0d corrections for %0d windows", g, moved_index.size(), windows_of(g)));
     end
     line = "";
     foreach (moved_index[i]) begin
@@ -375,8 +374,8 @@ module tb;
       span_histogram[span]++;
       if (span > span_worst) span_worst = span;
       if (span > SPAN_LIMIT) begin
-        fail($sformatf("gate %0d window %0d: span %0d cycles above %0d", g, i + FIT_FIRST,
-                       span, SPAN_LIMIT));
+        fail($sformatf(
+             "gate %0d window %0d: span %0d cycles above %0d", g, i + FIT_FIRST, span, SPAN_LIMIT));
       end
       check_moved_step(g, i);
     end
@@ -408,7 +407,13 @@ module tb;
     if ((step > STEP_CHECK_TOL && skipped > STEP_CHECK_TOL) || previous > STEP_CHECK_TOL) begin
       fail($sformatf(
            "gate %0d window %0d: correction of %0.4f samples not seen at T-sample %0d (%0.4f, %0.4f)",
-           g, i + FIT_FIRST, move, m, step, previous));
+           g,
+           i + FIT_FIRST,
+           move,
+           m,
+           step,
+           previous
+           ));
     end
   endtask
 
@@ -456,8 +461,7 @@ module tb;
     int    rc;
     string command;
     $fclose(window_fd);
-    command = $sformatf("python3 dv/unit/timing_fit_windows/compare.py %s/windows.txt",
-                        run_dir);
+    command = $sformatf("python3 dv/unit/timing_fit_windows/compare.py %s/windows.txt", run_dir);
     rc = $system(command);
     if (rc != 0) fail($sformatf("model comparison of phi(j) exited with %0d", rc));
   endtask
@@ -564,8 +568,8 @@ module tb;
         nco_block++;
       end
       for (int k = 0; k < int'(`FIT_NCO.o_count); k++) begin
-        instants.push_back(real'(nco_block * LANES) + real'(hot_index(`FIT_NCO.o_base_hot[k]))
-                           + real'(`FIT_NCO.o_mu[k]) / 1024.0);
+        instants.push_back(real'(nco_block * LANES) + real'(hot_index(`FIT_NCO.o_base_hot[k]
+                           )) + real'(`FIT_NCO.o_mu[k]) / 1024.0);
       end
     end
     if (`FIT_NCO.o_start) period_start = real'(`FIT_NCO_PERIOD) / real'(1 << STEP_FRAC_W);
@@ -627,7 +631,8 @@ module tb;
     if (span_windows != 0) begin
       string line;
       line = "";
-      foreach (span_histogram[span]) line = {line, $sformatf(" %0d:%0d", span, span_histogram[span])};
+      foreach (span_histogram[span])
+      line = {line, $sformatf(" %0d:%0d", span, span_histogram[span])};
       $display(
           "span summary: %0d windows, worst %0d cycles (limit %0d), cycles:windows%s, %0d corrections seen as a step of the T-instants",
           span_windows, span_worst, SPAN_LIMIT, line, steps_checked);
