@@ -55,7 +55,8 @@ timing_fit_phase       Starting phase in 16 steps over one T at 1.92 and 3.6 Gb/
                        correction that leaves P negative, no slip after the fit
 timing_fit_span        Cycles from each fit window's last T-sample to the first T-sample
                        its correction moves, every window at 1.92 and 3.6 Gb/s
-timing_fit_windows     phi(j) of every fit window against the reference model on
+timing_fit_windows     phi(j) of every fit window against the fit model within 0.0115 T,
+                       the quantization of the arctangent, bias and reciprocal tables, on
                        noise-free preambles whose corrections split windows
 repack_stream          Random counts, flush at every fill level, reset in a gate
 equalizer_fir          Filter against a model, history reset at gate start
