@@ -27,6 +27,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/wgx_cmd_ctrl.sv" -match "*'i_rec_rsp
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/wgx_cmd_ctrl.sv" -match "*'i_gate_summary'*"
 // Abort slots are tracked by the FIFO ready alone
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/wgx_cmd_ctrl.sv" -match "*'abt_fifo_count'*"
+// The context queue follows first blocks only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/wgx_cmd_ctx_queue.sv" -match "*'i_det_hdr'*"
 
 // detector: only the target taps of the gate context are used
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detector/wgx_detector.sv" -match "*i_ctx*"

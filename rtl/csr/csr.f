@@ -7,3 +7,4 @@ rtl/csr/wgx_cmd_handshake.sv
 rtl/csr/wgx_cmd_engine.sv
 rtl/csr/wgx_cmd_primary.sv
 rtl/csr/wgx_cmd_ctrl.sv
+rtl/csr/wgx_cmd_ctx_queue.sv

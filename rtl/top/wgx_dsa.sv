@@ -65,6 +65,7 @@ module wgx_dsa
   logic                             commit;
   logic          [             1:0] channel_id;
   gate_ctx_t                        ctx;
+  gate_ctx_t                        det_ctx;
 
   logic                             push;
   desc_t                            push_desc;
@@ -300,11 +301,22 @@ module wgx_dsa
       .o_bits (bblk)
   );
 
+  // Units behind the detector take the context of the gate whose blocks
+  // they see, which the dispatcher may have replaced by then.
+  wgx_cmd_ctx_queue u_ctx_queue (
+      .i_clk    (i_clk),
+      .i_rst_n  (rst_n),
+      .i_start  (fe.start),
+      .i_ctx    (ctx),
+      .i_det_hdr(bblk.hdr),
+      .o_det_ctx(det_ctx)
+  );
+
   wgx_sync u_sync (
       .i_clk  (i_clk),
       .i_rst_n(rst_n),
       .i_bits (bblk),
-      .i_ctx  (ctx),
+      .i_ctx  (det_ctx),
       .o_sync (sblk)
   );
 
@@ -312,7 +324,7 @@ module wgx_dsa
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
       .i_sync      (sblk),
-      .i_ctx       (ctx),
+      .i_ctx       (det_ctx),
       .i_user_we   (user_we),
       .i_user_addr (user_addr),
       .i_user_wdata(user_wdata),
@@ -326,7 +338,7 @@ module wgx_dsa
       .i_rst_n          (rst_n),
       .i_chk            (cblk),
       .i_err            (eblk),
-      .i_ctx            (ctx),
+      .i_ctx            (det_ctx),
       .i_stop           (count_stop),
       .o_counters       (counters),
       .o_saturated      (saturated),
@@ -341,7 +353,7 @@ module wgx_dsa
   wgx_averager u_averager (
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
-      .i_ctx       (ctx),
+      .i_ctx       (det_ctx),
       .i_align     (ablk),
       .i_chk       (cblk),
       .i_cmd       (eng_cmd[ENG_PRIMARY]),
@@ -375,7 +387,7 @@ module wgx_dsa
   wgx_stream u_stream (
       .i_clk    (i_clk),
       .i_rst_n  (rst_n),
-      .i_ctx    (ctx),
+      .i_ctx    (det_ctx),
       .i_chk    (cblk),
       .i_cmd    (eng_cmd[ENG_STREAM]),
       .i_window (windows[DMA_STREAM]),
