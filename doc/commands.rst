@@ -87,6 +87,16 @@ cmd_first flags clear and a zero bits limit. An index pulse counts for
 wait_index only when it is sampled after the command is armed and before the
 cycle in which the gate is first sampled high.
 
+The context queue (wgx_cmd_ctx_queue, eight entries) takes the command fields
+of the context with the front end's start pulse, the pulse at which the
+timing unit copies the context, and releases them when the first block of the
+gate leaves the detector. Its output carries the new fields in that cycle
+already, because the sync unit copies its context there. The statistics,
+averager and stream unit copy theirs CHK_LATENCY cycles later, at the checker
+output, so the next first block must not leave the detector within those
+cycles. Assertions check that the queue never overflows or runs empty and
+that each first block has the tag that the count of released gates gives.
+
 Measure Endings
 ===============
 

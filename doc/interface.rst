@@ -389,10 +389,23 @@ the committed setup (after a commit in that edge) and the parameters of the
 command that owns the gate. If g is the first cycle in which i_read_gate is
 sampled high, the context of the gate is presented from cycle g + 2 and stays
 unchanged until cycle g' + 2 of the next gate. The front end and timing unit
-use it from their own first sample of the gate. Every later unit copies the
-fields it needs when the block marked first of that gate reaches it. A
-commit can only follow the previous one by a gate of at least 4,096 bits plus
-64 cycles, so a copy is always taken before the context changes again.
+use it from their own first sample of the gate. The repacker, equalizer and
+detector copy the fields they need when the block marked first of that gate
+reaches them.
+
+A gate and the gap after it can be shorter than the path from the front end
+to the detector output, so the context of the next gate can be presented
+before the first block of a gate leaves the detector. The dispatcher
+therefore keeps the command fields of each gate (the measure, average and
+cmd_first flags, engine ownership, pattern, target, eq_adapt, det_mode and
+bits limit) from the first sample of the gate at the front end until its
+first block leaves the detector. It holds up to eight gates, which covers
+gates that rise at least 40 cycles apart. The sync unit, checker,
+statistics, averager and stream unit see the fields of the gate whose first
+block left the detector last, with the committed setup, and copy what they
+need when the block marked first reaches them. A commit can only follow the
+previous one by a gate of at least 4,096 bits plus 64 cycles, so a copy
+always finds the committed setup of its gate.
 
 A gate with no measure or average command has the measure and average flags
 clear. Its samples still pass through the sample path, and nothing is counted.
