@@ -483,6 +483,47 @@ def short_gates(build_dir):
 
 
 @test
+def short_gate_first(build_dir):
+    """Measures whose first gate is short and ends 64 cycles before a whole gate.
+
+    Two measures are queued at once at 1.92 Gb/s. The first gate of each
+    has no mark and ends before the search window is passed, one after
+    600 T-samples and one after 150, so every block of it is still in the
+    pipeline when the next gate rises. Each short gate is a sync miss, and
+    each measure ends DONE in the whole gate after it.
+    """
+    bench = Bench(rate=1.92, pw50=2.0, freq_offset=-0.002)
+    s = bench.script
+    plan = ((600, 256), (150, 64))
+    pairs = []
+    for samples, preamble in plan:
+        short = bench.gate("prbs15", samples=samples, preamble=preamble, sync=False,
+                           gap_cycles=64)
+        whole = bench.gate("prbs15", samples=4300, gap_cycles=1500)
+        pairs.append((short, whole))
+    models = []
+    for short, whole in pairs:
+        bits = bench.checked_per_gate("prbs15", "epr4", [whole])[0] // 2
+        models.append((bits, bench.measure_model("prbs15", "epr4", bits, [short, whole])))
+
+    s.timeout(pairs[-1][1].fall_cycle + 100000)
+    s.axi_ready(60)
+    bench.start()
+    for k, (bits, _) in enumerate(models):
+        bench.push_measure("prbs15", "epr4", bits, cookie=0x930 + k, adapt=False)
+    s.play()
+    for k, ((short, whole), (bits, model)) in enumerate(zip(pairs, models)):
+        s.ring(k + 1, whole.fall_cycle + RECORD_TIMEOUT)
+        bench.expect_measure(model, 0x930 + k, "DONE")
+        bench.notes[f"short_{k}_cycles"] = short.fall_cycle - short.rise_cycle
+        bench.notes[f"bits_{k}"] = bits
+        bench.notes[f"sync_miss_{k}"] = model.counter("SYNC_MISS")
+    s.wait_play()
+    s.rd("STATUS", 0, 1)
+    return finish(bench, build_dir)
+
+
+@test
 def lock_fail_user(build_dir):
     """User pattern: a lasting loss in an unbounded gate ends with LOCK_FAIL by bits."""
     user = user_pattern(2000, seed=41)
