@@ -34,6 +34,9 @@ cmdq_csr               Every register, queue full with a pop in the same cycle, 
                        every state and in the cycle a command completes, descriptor
                        errors, setup commit rules, counter snapshot reads, W1C against
                        a set, reset in mid-traffic and an access right after reset
+cmdq_ctx_queue         Gate contexts held from the front end's start to the detector
+                       output for 400 gates 40 to 700 cycles apart, against a
+                       dispatcher context that changes in every cycle
 dma_random             Five clients at random, AXI port ready on 60 % of cycles, error
                        responses, burst, boundary and window rules, ring indices,
                        reset in mid-burst
@@ -123,6 +126,8 @@ abort_ring_full,
 sync_window,
 short_gates,
 lock_fail_user
+short_gate_first             Measures whose first gate has no mark and ends after 150 or 600
+                             T-samples, 64 cycles before a whole gate, at 1.92 Gb/s
 lock_fail_sync_gap           A gate without a mark inside a run of gates without lock
 slip_unresolved              FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
 snr_sweep_mid,               SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's

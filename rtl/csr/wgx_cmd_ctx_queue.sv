@@ -36,7 +36,7 @@ module wgx_cmd_ctx_queue
   localparam int FILL_W = $clog2(DEPTH + 1);
 
   // -------------------------------------------------------------------------
-  // Gates between their rise and the detector output
+  // Gates between the front end and the detector output
   // -------------------------------------------------------------------------
   gate_fields_t              push_fields;
   gate_fields_t              head_fields;

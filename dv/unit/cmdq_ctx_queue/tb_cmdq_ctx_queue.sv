@@ -1,0 +1,135 @@
+// ---------------------------------------------------------------------------
+// tb_cmdq_ctx_queue.sv  Gate contexts against a pipeline of gates
+// ---------------------------------------------------------------------------
+
+module tb;
+  import wgx_pkg::*;
+  import tb_unit_pkg::*;
+
+  localparam int GATES = 400;
+  localparam int PATH_CYCLES = 271;
+  localparam int JITTER = 3;
+  localparam int PERIOD_MIN = 40;
+  localparam int PERIOD_MAX = 700;
+  localparam int CTX_W = $bits(gate_ctx_t);
+
+  logic      clk;
+  logic      rst_n;
+  logic      start;
+  gate_ctx_t ctx;
+  blk_hdr_t  det_hdr;
+  gate_ctx_t det_ctx;
+
+  tb_unit_clock u_clock (.clk(clk));
+
+  wgx_cmd_ctx_queue u_dut (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_start  (start),
+      .i_ctx    (ctx),
+      .i_det_hdr(det_hdr),
+      .o_det_ctx(det_ctx)
+  );
+
+  // -------------------------------------------------------------------------
+  // Stimulus helpers
+  // -------------------------------------------------------------------------
+  function automatic gate_ctx_t random_ctx();
+    logic [CTX_W-1:0] raw;
+    for (int k = 0; k < CTX_W; k += 32) begin
+      raw[k+:32] = $urandom;
+    end
+    return gate_ctx_t'(raw);
+  endfunction
+
+  function automatic gate_ctx_t command_part(gate_ctx_t value);
+    value.setup = '0;
+    return value;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Gates and their first blocks
+  // -------------------------------------------------------------------------
+  // Every start is followed by its first block at the detector output
+  // PATH_CYCLES to PATH_CYCLES + JITTER cycles later, with other blocks in
+  // between. The dispatcher context changes in every cycle, so only the
+  // values taken at the start can match, and the output must hold them
+  // until the next first block.
+  gate_ctx_t expected        [$];
+  int        due             [$];
+  gate_ctx_t current;
+  int        started = 0;
+  int        released = 0;
+  int        next_start = 20;
+  logic      tag = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (start) begin
+        expected.push_back(ctx);
+        due.push_back(cycle + PATH_CYCLES + int'($urandom % (JITTER + 1)));
+        started <= started + 1;
+      end
+      if (det_hdr.valid && det_hdr.first) begin
+        current = expected.pop_front();
+        released <= released + 1;
+      end
+      if ((released > 0 || (det_hdr.valid && det_hdr.first)) && command_part(
+              det_ctx
+          ) != command_part(
+              current
+          )) begin
+        fail($sformatf(
+             "gate %0d: context %h, expected %h",
+             released,
+             command_part(
+                 det_ctx
+             ),
+             command_part(
+                 current
+             )
+             ));
+      end
+      if (det_ctx.setup != ctx.setup) begin
+        fail("setup not passed through");
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    ctx     <= random_ctx();
+    start   <= 1'b0;
+    det_hdr <= '0;
+    if (rst_n && started < GATES && cycle + 1 == next_start) begin
+      start      <= 1'b1;
+      next_start <= next_start + PERIOD_MIN + int'($urandom % (PERIOD_MAX - PERIOD_MIN + 1));
+    end
+    if (due.size() > 0 && cycle + 1 >= due[0]) begin
+      void'(due.pop_front());
+      det_hdr.valid <= 1'b1;
+      det_hdr.first <= 1'b1;
+      det_hdr.tag   <= tag;
+      det_hdr.count <= COUNT_W'(LANES);
+      tag           <= !tag;
+    end else if ($urandom % 2 == 1) begin
+      det_hdr.valid <= 1'b1;
+      det_hdr.tag   <= !tag;
+      det_hdr.count <= COUNT_W'(LANES);
+    end
+  end
+
+  initial begin
+    rst_n          = 1'b0;
+    watchdog_limit = GATES * PERIOD_MAX + 2000;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (released == GATES);
+    repeat (20) @(posedge clk);
+    if (expected.size() != 0) begin
+      fail("contexts left in the queue");
+    end
+    $display("%0d gates, %0d released", started, released);
+    finish_test();
+  end
+
+endmodule
