@@ -58,6 +58,7 @@ module tb;
   gate_ctx_t expected        [$];
   int        due             [$];
   gate_ctx_t current;
+  int        gate = -1;
   int        started = 0;
   int        released = 0;
   int        next_start = 20;
@@ -72,23 +73,11 @@ module tb;
       end
       if (det_hdr.valid && det_hdr.first) begin
         current = expected.pop_front();
+        gate    = gate + 1;
         released <= released + 1;
       end
-      if ((released > 0 || (det_hdr.valid && det_hdr.first)) && command_part(
-              det_ctx
-          ) != command_part(
-              current
-          )) begin
-        fail($sformatf(
-             "gate %0d: context %h, expected %h",
-             released,
-             command_part(
-                 det_ctx
-             ),
-             command_part(
-                 current
-             )
-             ));
+      if (gate >= 0 && command_part(det_ctx) != command_part(current)) begin
+        fail($sformatf("gate %0d: context %h", gate, command_part(det_ctx)));
       end
       if (det_ctx.setup != ctx.setup) begin
         fail("setup not passed through");
