@@ -93,8 +93,8 @@ timing unit copies the context, and releases them when the first block of the
 gate leaves the detector. Its output carries the new fields in that cycle
 already, because the sync unit copies its context there. The statistics,
 averager and stream unit copy theirs CHK_LATENCY cycles later, at the checker
-output, so the next first block must not leave the detector within those
-cycles. Assertions check that the queue never overflows or runs empty and
+output, and a histogram of the error source ERR_LATENCY cycles after that,
+so the next first block must not leave the detector within those cycles. Assertions check that the queue never overflows or runs empty and
 that each first block has the tag that the count of released gates gives.
 
 Measure Endings

@@ -401,9 +401,10 @@ cmd_first flags, engine ownership, pattern, target, eq_adapt, det_mode and
 bits limit) from the first sample of the gate at the front end until its
 first block leaves the detector. It holds up to eight gates, which covers
 gates that rise at least 40 cycles apart. The sync unit, checker,
-statistics, averager and stream unit see the fields of the gate whose first
-block left the detector last, with the committed setup, and copy what they
-need when the block marked first reaches them. A commit can only follow the
+statistics, averager and stream unit, and the histogram unit on the error
+source, see the fields of the gate whose first block left the detector last,
+with the committed setup, and copy what they need when the block marked
+first reaches them. A commit can only follow the
 previous one by a gate of at least 4,096 bits plus 64 cycles, so a copy
 always finds the committed setup of its gate.
 

@@ -90,6 +90,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/stream/wgx_stream.sv" -match "*'i_chk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/stream/wgx_stream.sv" -match "*'i_window'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/stream/wgx_stream.sv" -match "*'i_dma_rsp'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/histo/wgx_histo.sv" -match "*'i_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/histo/wgx_histo.sv" -match "*'i_det_ctx'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/histo/wgx_histo.sv" -match "*'i_fe'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/histo/wgx_histo.sv" -match "*'i_rblk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/histo/wgx_histo.sv" -match "*'i_err'*"

@@ -119,10 +119,10 @@ module wgx_cmd_ctx_queue
   // Every gate the dispatcher formed reaches the detector output in order
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first_now |-> i_det_hdr.tag == tag_r);
 
-  // The checker output copies the context CHK_LATENCY cycles after the
-  // detector output, so the next gate must not reach the detector output
-  // before then.
+  // The last copy is taken at the equalizer error block, CHK_LATENCY +
+  // ERR_LATENCY cycles after the detector output, so the next gate must not
+  // reach the detector output before then.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   first_now |=> !first_now [* CHK_LATENCY]);
+                   first_now |=> !first_now [* CHK_LATENCY + ERR_LATENCY]);
 
 endmodule

@@ -11,6 +11,7 @@ module wgx_histo
     input logic i_rst_n,
 
     input gate_ctx_t i_ctx,
+    input gate_ctx_t i_det_ctx,
 
     // Sample sources
     input logic              i_sample_valid,
@@ -244,11 +245,16 @@ module wgx_histo
   // -------------------------------------------------------------------------
   // Stage 0, registered source and gate ownership
   // -------------------------------------------------------------------------
-  logic                s0_start_r;
-  logic                s0_end_r;
-  logic                s0_own_r;
-  logic    [LANES-1:0] s0_mask_r;
-  sample_t [LANES-1:0] s0_sample_r;
+  eng_gate_t             src_gate;
+  logic                  s0_start_r;
+  logic                  s0_end_r;
+  logic                  s0_own_r;
+  logic      [LANES-1:0] s0_mask_r;
+  sample_t   [LANES-1:0] s0_sample_r;
+
+  // Error blocks come after the detector, where the gate context may
+  // already belong to a later gate.
+  assign src_gate = (source_r == SRC_ERROR) ? i_det_ctx.engine[ENG_HISTO] : i_ctx.engine[ENG_HISTO];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,7 +265,7 @@ module wgx_histo
     end else begin
       s0_start_r <= src_start;
       s0_end_r   <= src_end;
-      s0_own_r   <= i_ctx.engine[ENG_HISTO].own && (i_ctx.engine[ENG_HISTO].tag == i_cmd.tag);
+      s0_own_r   <= src_gate.own && (src_gate.tag == i_cmd.tag);
       s0_mask_r  <= src_mask;
     end
   end

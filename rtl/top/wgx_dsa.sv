@@ -400,6 +400,7 @@ module wgx_dsa
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
       .i_ctx         (ctx),
+      .i_det_ctx     (det_ctx),
       .i_sample_valid(i_sample_valid),
       .i_sample      (i_sample),
       .i_read_gate   (i_read_gate),

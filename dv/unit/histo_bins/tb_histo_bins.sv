@@ -66,6 +66,7 @@ module tb;
         .i_clk         (clk),
         .i_rst_n       (rst_n),
         .i_ctx         (ctx),
+        .i_det_ctx     (ctx),
         .i_sample_valid(sample_valid),
         .i_sample      (sample),
         .i_read_gate   (read_gate),
