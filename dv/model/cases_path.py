@@ -9,9 +9,11 @@ import numpy as np
 import channel
 import checker
 import calibrate
+import data
 import reference
 from bench import CUSTOM_TARGET, Bench, DRAIN_CYCLES, RECORD_TIMEOUT
 from cases import expect_abort, finish, test, test_table, user_pattern
+from cases_data import HISTO_BASE, windows
 
 
 def mark_with_errors(flips, mark=0x1ACFFC1D):
@@ -490,7 +492,9 @@ def short_gate_first(build_dir):
     has no mark and ends before the search window is passed, one after
     600 T-samples and one after 150, so every block of it is still in the
     pipeline when the next gate rises. Each short gate is a sync miss, and
-    each measure ends DONE in the whole gate after it.
+    each measure ends DONE in the whole gate after it. A histogram of the
+    error source owns the first short gate alone and counts its T-samples,
+    one more or less where the zero-phase start adds or drops one.
     """
     bench = Bench(rate=1.92, pw50=2.0, freq_offset=-0.002)
     s = bench.script
@@ -505,21 +509,29 @@ def short_gate_first(build_dir):
     for short, whole in pairs:
         bits = bench.checked_per_gate("prbs15", "epr4", [whole])[0] // 2
         models.append((bits, bench.measure_model("prbs15", "epr4", bits, [short, whole])))
+    samples = len(bench.detected(pairs[0][0]))
 
     s.timeout(pairs[-1][1].fall_cycle + 100000)
     s.axi_ready(60)
     bench.start()
-    for k, (bits, _) in enumerate(models):
-        bench.push_measure("prbs15", "epr4", bits, cookie=0x930 + k, adapt=False)
+    windows(bench)
+    bench.push_measure("prbs15", "epr4", models[0][0], cookie=0x930, adapt=False)
+    s.push(data.histo_descriptor("error", 1, length=data.HISTO_BYTES, cookie=0x93F))
+    bench.push_measure("prbs15", "epr4", models[1][0], cookie=0x931, adapt=False)
     s.play()
+    s.ring(1, pairs[0][1].fall_cycle + RECORD_TIMEOUT)
+    data.expect_data_record(s, s.next_record(), "histo", "DONE", 0x93F, address=HISTO_BASE,
+                            length=data.HISTO_BYTES,
+                            results=[(samples - 1, samples + 1), 0, 1, 0, 0])
     for k, ((short, whole), (bits, model)) in enumerate(zip(pairs, models)):
-        s.ring(k + 1, whole.fall_cycle + RECORD_TIMEOUT)
+        s.ring(k + 2, whole.fall_cycle + RECORD_TIMEOUT)
         bench.expect_measure(model, 0x930 + k, "DONE")
         bench.notes[f"short_{k}_cycles"] = short.fall_cycle - short.rise_cycle
         bench.notes[f"bits_{k}"] = bits
         bench.notes[f"sync_miss_{k}"] = model.counter("SYNC_MISS")
     s.wait_play()
-    s.rd("STATUS", 0, 1)
+    s.rd("STATUS", 0, 0xF)
+    bench.notes["histo_samples"] = samples
     return finish(bench, build_dir)
 
 
