@@ -23,6 +23,8 @@ Port             Dir   Type            Description
 i_clk            in    logic           Clock
 i_rst_n          in    logic           Synchronous reset, active low
 i_ctx            in    gate_ctx_t      Gate context, own and tag of ENG_HISTO
+i_det_ctx        in    gate_ctx_t      Gate context at the detector output, for
+                                       the error source
 i_sample_valid   in    logic           ADC samples valid
 i_sample         in    adc_t x 8       ADC samples
 i_read_gate      in    logic           Read gate
@@ -62,10 +64,11 @@ cycles after the gate rises. A gate that is high when reset ends is ignored
 until i_read_gate has been seen low. The other sources reach the unit after
 their context is presented.
 
-A gate is taken when it starts with i_ctx.engine[ENG_HISTO].own set and the
-tag of the command, and fewer than gates gates have been taken. The context
-is read in the cycle the start reaches the unit (for ADC samples, the cycle
-the delayed start does).
+A gate is taken when it starts with engine[ENG_HISTO].own set and the tag
+of the command, and fewer than gates gates have been taken. The context is
+read in the cycle the start reaches the unit (for ADC samples, the cycle the
+delayed start does). The error source reads i_det_ctx, because its blocks
+come after the detector, where i_ctx can already belong to a later gate.
 
 Counting
 ========
