@@ -127,7 +127,8 @@ sync_window,
 short_gates,
 lock_fail_user
 short_gate_first             Measures whose first gate has no mark and ends after 150 or 600
-                             T-samples, 64 cycles before a whole gate, at 1.92 Gb/s
+                             T-samples, 64 cycles before a whole gate, at 1.92 Gb/s, and a
+                             histogram of the error source over the first short gate
 lock_fail_sync_gap           A gate without a mark inside a run of gates without lock
 slip_unresolved              FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
 snr_sweep_mid,               SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's
