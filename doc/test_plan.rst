@@ -36,6 +36,9 @@ cmdq_csr               Every register, queue full with a pop in the same cycle, 
                        a set, reset in mid-traffic and an access right after reset,
                        NP_TAPS and NP_CTRL, det_mode in the gate context, counter 26
                        and the measure's result words
+cmdq_ctx_queue         Gate contexts held from the front end's start to the detector
+                       output for 400 gates 40 to 700 cycles apart, against a
+                       dispatcher context that changes in every cycle
 dma_random             Five clients at random, AXI port ready on 60 % of cycles, error
                        responses, burst, boundary and window rules, ring indices,
                        reset in mid-burst
@@ -139,6 +142,9 @@ abort_ring_full,
 sync_window,
 short_gates,
 lock_fail_user
+short_gate_first             Measures whose first gate has no mark and ends after 150 or 600
+                             T-samples, 64 cycles before a whole gate, at 1.92 Gb/s, and a
+                             histogram of the error source over the first short gate
 lock_fail_sync_gap           A gate without a mark inside a run of gates without lock
 slip_unresolved              FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
 snr_sweep_mid,               SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's

@@ -65,6 +65,7 @@ module wgx_dsa
   logic                             commit;
   logic          [             1:0] channel_id;
   gate_ctx_t                        ctx;
+  gate_ctx_t                        det_ctx;
 
   logic                             push;
   desc_t                            push_desc;
@@ -311,11 +312,22 @@ module wgx_dsa
       .o_bits   (bblk)
   );
 
+  // Units behind the detector take the context of the gate whose blocks
+  // they see, which the dispatcher may have replaced by then.
+  wgx_cmd_ctx_queue u_ctx_queue (
+      .i_clk    (i_clk),
+      .i_rst_n  (rst_n),
+      .i_start  (fe.start),
+      .i_ctx    (ctx),
+      .i_det_hdr(bblk.hdr),
+      .o_det_ctx(det_ctx)
+  );
+
   wgx_sync u_sync (
       .i_clk  (i_clk),
       .i_rst_n(rst_n),
       .i_bits (bblk),
-      .i_ctx  (ctx),
+      .i_ctx  (det_ctx),
       .o_sync (sblk)
   );
 
@@ -323,7 +335,7 @@ module wgx_dsa
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
       .i_sync      (sblk),
-      .i_ctx       (ctx),
+      .i_ctx       (det_ctx),
       .i_user_we   (user_we),
       .i_user_addr (user_addr),
       .i_user_wdata(user_wdata),
@@ -338,7 +350,7 @@ module wgx_dsa
       .i_chk               (cblk),
       .i_err               (eblk),
       .i_eps               (pblk),
-      .i_ctx               (ctx),
+      .i_ctx               (det_ctx),
       .i_stop              (count_stop),
       .o_counters          (counters),
       .o_saturated         (saturated),
@@ -355,7 +367,7 @@ module wgx_dsa
   wgx_averager u_averager (
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
-      .i_ctx       (ctx),
+      .i_ctx       (det_ctx),
       .i_align     (ablk),
       .i_chk       (cblk),
       .i_cmd       (eng_cmd[ENG_PRIMARY]),
@@ -389,7 +401,7 @@ module wgx_dsa
   wgx_stream u_stream (
       .i_clk    (i_clk),
       .i_rst_n  (rst_n),
-      .i_ctx    (ctx),
+      .i_ctx    (det_ctx),
       .i_chk    (cblk),
       .i_cmd    (eng_cmd[ENG_STREAM]),
       .i_window (windows[DMA_STREAM]),
@@ -402,6 +414,7 @@ module wgx_dsa
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
       .i_ctx         (ctx),
+      .i_det_ctx     (det_ctx),
       .i_sample_valid(i_sample_valid),
       .i_sample      (i_sample),
       .i_read_gate   (i_read_gate),
