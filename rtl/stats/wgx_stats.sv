@@ -367,12 +367,20 @@ module wgx_stats
       .o_sum  (pred_total_nxt)
   );
 
+  // The stages are reset, because a sum left in flight by a reset would
+  // reach the counter after it.
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < LANES; j++) begin
-      pred_sq_r[j] <= pred_mask_r[j] ? PSQ_W'(i_eps.eps[j] * i_eps.eps[j]) : '0;
+    if (!i_rst_n) begin
+      pred_sq_r    <= '0;
+      pred_half_r  <= '0;
+      pred_total_r <= '0;
+    end else begin
+      for (int j = 0; j < LANES; j++) begin
+        pred_sq_r[j] <= pred_mask_r[j] ? PSQ_W'(i_eps.eps[j] * i_eps.eps[j]) : '0;
+      end
+      pred_half_r  <= pred_half_nxt;
+      pred_total_r <= pred_total_nxt;
     end
-    pred_half_r  <= pred_half_nxt;
-    pred_total_r <= pred_total_nxt;
   end
 
   wgx_stats_cnt #(
