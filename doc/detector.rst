@@ -21,7 +21,7 @@ trellis, which whitens each window with the predictor taps on i_np_taps and
 keeps two older bits per state along its survivor path. Both modes run on
 one datapath, and an ML window is an NP window with both taps zero.
 
-The RTL is split into five modules.
+The RTL is split into six modules.
 
 ================== ==================================================
 Module             Content
@@ -29,8 +29,9 @@ Module             Content
 wgx_detector       Engine array, block delay line, output selection
 wgx_det_sched      Input quantization, window rotation, buffer writes
 wgx_det_levels     Level unit: two context copies, taps, level table
-wgx_det_engine     Input buffer, whitening, metric pipeline, traceback
+wgx_det_engine     Input buffer, whitening, metric pipeline
 wgx_det_acs        Add-compare-select with per-survivor bits
+wgx_det_trace      Survivor banks, best final state, traceback
 ================== ==================================================
 
 The detector has one port beside the block stream and the gate context.
@@ -100,9 +101,12 @@ add-compare-select lie within 4R = 63,504, which is below 2^16. The sign of
 the 17-bit difference therefore orders any two candidates, and the final
 best-state search uses the same rule.
 
-These are the ranges of ML mode. The engine carries every quantity at the
-wider widths of the NP mode (section 5.6), which hold the ML ranges, so an ML
-window orders its candidates exactly as above.
+These are the ranges of ML mode. The engine runs an ML window on the NP
+datapath of section 5, which works in half steps. There the whitened sample
+is 2 yq and every level is 2 L(p), so each branch and path metric is exactly
+four times the one above, within the NP widths of section 5.6. Scaling by
+four keeps the order of any two candidates and every tie, so an ML window
+decides exactly as above.
 
 The first step of a window starts from equal metrics, which makes its result
 the smaller branch metric of each pair and its decision the sign of their
@@ -153,16 +157,17 @@ Each engine whitens its window's samples with its taps p1 and p2 (signed,
 
 ::
 
-  z(k) = clip((128 yq(k) - p1 yq(k-1) - p2 yq(k-2) + 64) >> 7)
+  z(k) = clip((128 yq(k) - p1 yq(k-1) - p2 yq(k-2) + 32) >> 6)
 
 where >> is an arithmetic shift (floor) and clip limits the result to the
-symmetric range -127 to +127. The two samples before the first step of a
+symmetric range -255 to +255. The result is in half steps of the sample, a
+step of 4 on the 10-bit scale, and rounds halves up. The two samples before the first step of a
 window come from the engine's history registers, which it loads at window
 start: samples 64k - 34 and 64k - 33 for window k of 1 or more, and zero for
 window 0, whose first step is sample 0 of the gate. Later steps use the
 previous samples of the same window. The z of an erased step is never used,
 because every later step of the window is erased as well. With p1 = p2 = 0,
-z(k) = yq(k).
+z(k) = 2 yq(k).
 
 Whitened Levels
 ---------------
@@ -170,27 +175,35 @@ Whitened Levels
 The whitened target is h = g * (1, -p1, -p2), six taps, so the ideal value
 of a sample depends on bits b(k) to b(k-5). The detector quantizes its
 levels as the ML level of the first four bits less a prediction part
-quantized tap by tap. With g0 to g3 the 10-bit target taps and g(-1) = g(4)
-= 0, the five prediction taps are
+quantized tap by tap, both in half steps. With g0 to g3 the 10-bit target
+taps and g(-1) = g(4) = 0, the five prediction taps are
 
 ::
 
-  q(j) = clip((p1 g(j-1) + p2 g(j-2) + 512) >> 10),   j = 1 to 5
+  q(j) = clip((p1 g(j-1) + p2 g(j-2) + 256) >> 9),   j = 1 to 5
 
-clipped to -63 to +63 (a step of 8 on the target scale and 1/128 on the
+clipped to -127 to +127 (a step of 4 on the target scale and 1/128 on the
 taps). The 32 levels whose newest bit is 1 are indexed by m, which holds
 b(k-1) to b(k-5) in bits 4 to 0, with a(i) = 2 b(i) - 1:
 
 ::
 
-  L(m) = Lml(m >> 2) - sum over j = 1 to 5 of a(k-j) q(j)
+  L(m) = 2 Lml(m >> 2) - sum over j = 1 to 5 of a(k-j) q(j)
 
 where Lml(p) is the quantized, clipped ML level of section 2 with p holding
 b(k-1) to b(k-3). The other 32 levels are the negatives, -L(~m) for the
 branch whose newest bit is 0 and whose older bits are m, so the table stays
 exactly symmetric. The level unit forms the 32 squares L(m)^2. With
-p1 = p2 = 0 every q(j) is 0 and L(m) = Lml(m >> 2), so the levels, metrics
-and decisions are those of ML mode for every target.
+p1 = p2 = 0 every q(j) is 0, L(m) = 2 Lml(m >> 2) and z = 2 yq, so every
+metric is four times its ML value and the decisions are those of ML mode for
+every target.
+
+The prediction taps and z are kept to half a step because the prediction
+parts of typical taps are only a few steps in size. Rounded to a whole step,
+they put the whitened levels of EPR4 at a gain of 64 with taps (-6, -63)
+up to 1.5 steps off, which costs most of the gain of the NP mode. The ML
+part stays on the whole step of section 2, which keeps the NP mode with zero
+taps exactly equal to the ML mode.
 
 Per-Survivor Bits
 -----------------
@@ -219,7 +232,7 @@ The metric of branch n with newest bit 1 and older bits m is
 
 and that of the branch with newest bit 0 and older bits m is L(~m)^2 +
 2 z L(~m). Every step forms all 64 metrics. The products z L(m) are exact
-sums of the eight products z Lml(p) and the five products z q(j), with the
+sums of the eight products 2 z Lml(p) and the five products z q(j), with the
 signs of the bits of m. A step whose sample is erased has all 64 metrics
 zero and still runs the add-compare-select and shifts u.
 
@@ -233,34 +246,34 @@ decisions c alone, since u follows from the path.
 Widths
 ------
 
-The widths below follow from the tap range, magnitudes below 2, and the
-7-bit input.
+The widths below follow from the tap range, magnitudes below 2, the 7-bit
+input and the half step of z and q.
 
 =================== ====== =====================================================
 Quantity            Bits   Range
 =================== ====== =====================================================
 Tap p1, p2          9      -256 to +255, 128 is 1.0
-Whitened sample z   8      -127 to +127
-Prediction tap q    7      -63 to +63
-Level L(m)          10     -378 to +378
-Level square        18     0 to 142,884, unsigned
-Product z L(m)      17     -48,006 to +48,006
-Branch metric       19     -16,129 to +238,896
-Metric difference   19     Difference of two branch metrics of a step,
-                           -255,025 to +255,025
-Path metric         21     Modulo 2^21, never normalized
+Whitened sample z   9      -255 to +255
+Prediction tap q    8      -127 to +127
+Level L(m)          11     -761 to +761
+Level square        20     0 to 579,121, unsigned
+Product z L(m)      19     -194,055 to +194,055
+Branch metric       21     -65,025 to +967,231
+Metric difference   21     Difference of two branch metrics of a step,
+                           -1,032,256 to +1,032,256
+Path metric         23     Modulo 2^23, never normalized
 =================== ====== =====================================================
 
 A branch metric is (z - L)^2 - z^2, so for a given sample the metrics of one
-step differ by at most R = (127 + 378)^2 = 255,025. A state's path metric is
+step differ by at most R = (255 + 761)^2 = 1,032,256. A state's path metric is
 at most the candidate through each of its predecessors, whichever of its four
 metrics the survivor bits select, and at least the smallest metric of the
 previous step plus the smallest branch metric. Any state is reached from any
 other in three steps, so the path metrics of one step lie within 3R, and the
-two candidates of an add-compare-select lie within 4R = 1,020,100, which is
-below 2^20. The sign of the 21-bit difference therefore orders any two
-candidates, and the final best-state search uses the same rule. The ML ranges
-of section 2 lie inside these.
+two candidates of an add-compare-select lie within 4R = 4,129,024, which is
+below 2^22. The sign of the 23-bit difference therefore orders any two
+candidates, and the final best-state search uses the same rule. Four times
+the ML ranges of section 2 lie inside these.
 
 Add-Compare-Select
 ------------------
@@ -323,7 +336,7 @@ Stage            Work
 ================ =============================================================
 Read             Lane select, prediction p1 yq(k-1) + p2 yq(k-2)
 Whiten           z(k), rounded and clipped
-Multiply         Eight products z Lml(p) and five products z q(j)
+Multiply         Eight products 2 z Lml(p) and five products z q(j)
 Sum              The 32 sums z L(m)
 Branch           The 64 branch metrics
 ACS              Add-compare-select and survivor bits
