@@ -9,11 +9,11 @@ module wgx_det_engine
     parameter int WARMUP = DET_WARMUP,
     parameter int TAIL   = DET_TAIL,
     parameter int YQ_W   = 7,
-    parameter int Z_W    = 8,
-    parameter int Q_W    = 7,
-    parameter int SQ_W   = 18,
-    parameter int BM_W   = 19,
-    parameter int PM_W   = 21,
+    parameter int Z_W    = 9,
+    parameter int Q_W    = 8,
+    parameter int SQ_W   = 20,
+    parameter int BM_W   = 21,
+    parameter int PM_W   = 23,
     parameter int ROWS   = (WARMUP + BLOCK + TAIL) / LANES,
     parameter int ROW_W  = $clog2(ROWS)
 ) (
@@ -47,11 +47,12 @@ module wgx_det_engine
   localparam int ROW_BITS = LANES * (YQ_W + 1);
   localparam int PRED_W = YQ_W + NP_TAP_W + 1;
   localparam int WHITE_W = PRED_W + 1;
-  localparam int PROD_W = Z_W + YQ_W - 1;
+  localparam int Z_SHIFT = NP_TAP_FRAC_W - 1;
+  localparam int PROD_W = Z_W + Q_W - 1;
   localparam int S_W = PROD_W + 3;
   localparam int PRODUCTS = 18;
   localparam int Z_MAX = 2 ** (Z_W - 1) - 1;
-  localparam int LVL_MAX = (2 ** (YQ_W - 1) - 1) + 5 * (2 ** (Q_W - 1) - 1);
+  localparam int LVL_MAX = 2 * (2 ** (YQ_W - 1) - 1) + 5 * (2 ** (Q_W - 1) - 1);
   localparam int BM_LO = -(Z_MAX * Z_MAX);
   localparam int BM_HI = LVL_MAX * LVL_MAX + 2 * Z_MAX * LVL_MAX;
 
@@ -60,7 +61,6 @@ module wgx_det_engine
   localparam logic [STEP_IDX_W-1:0] HEAD_STEP = STEP_IDX_W'(WARMUP);
   localparam logic [STEP_IDX_W-1:0] LAST_STEP = STEP_IDX_W'(STEPS - 1);
 
-  typedef logic signed [PM_W-1:0] pm_t;
   typedef logic signed [BM_W-1:0] bm_t;
   typedef logic signed [YQ_W-1:0] yq_t;
   typedef logic signed [Z_W-1:0] z_t;
@@ -284,9 +284,9 @@ module wgx_det_engine
   end
 
   always_comb begin
-    white = (WHITE_W'(wh_sample_r) <<< NP_TAP_FRAC_W) + WHITE_W'(2 ** (NP_TAP_FRAC_W - 1))
+    white = (WHITE_W'(wh_sample_r) <<< NP_TAP_FRAC_W) + WHITE_W'(2 ** (Z_SHIFT - 1))
           - WHITE_W'(wh_pred_r);
-    white_scaled = white >>> NP_TAP_FRAC_W;
+    white_scaled = white >>> Z_SHIFT;
     if (white_scaled > Z_HIGH) begin
       z = z_t'(Z_HIGH);
     end else if (white_scaled < -Z_HIGH) begin
@@ -299,7 +299,7 @@ module wgx_det_engine
   // -------------------------------------------------------------------------
   // Products
   // -------------------------------------------------------------------------
-  // Eight products z Lml(p), five products z q(j) and five z (-q(j)). The
+  // Eight products 2 z Lml(p), five products z q(j) and five z (-q(j)). The
   // negated products keep the negation ones out of the level sums, which
   // then need one carry-save level less.
   logic                  mul_valid_r;
@@ -325,7 +325,7 @@ module wgx_det_engine
     mul_z_r    <= z;
   end
 
-  logic  [  PRODUCTS-1:0][  YQ_W-1:0] factor;
+  logic  [  PRODUCTS-1:0][   Q_W-1:0] factor;
   logic  [  PRODUCTS-1:0][PROD_W-1:0] product;
   logic                               sum_valid_r;
   logic  [STEP_IDX_W-1:0]             sum_step_r;
@@ -339,16 +339,16 @@ module wgx_det_engine
     logic [PROD_W-1:0] prod_carry;
 
     if (f < 8) begin : g_level
-      assign factor[f] = levels_r[f];
+      assign factor[f] = Q_W'($signed(levels_r[f])) <<< 1;
     end else if (f < 13) begin : g_pred
-      assign factor[f] = YQ_W'($signed(pred_r[f-8]));
+      assign factor[f] = pred_r[f-8];
     end else begin : g_pred_negated
-      assign factor[f] = -YQ_W'($signed(pred_r[f-13]));
+      assign factor[f] = -pred_r[f-13];
     end
 
     wgx_booth_mul #(
         .A_W(Z_W),
-        .B_W(YQ_W),
+        .B_W(Q_W),
         .P_W(PROD_W)
     ) u_mul (
         .i_a     (mul_z_r),
@@ -508,8 +508,6 @@ module wgx_det_engine
   // -------------------------------------------------------------------------
   logic [STATES-1:0]           pick;
   logic [STATES-1:0][PM_W-1:0] pm;
-  logic                        acs_end_r;
-  logic                        acs_end_lap_r;
 
   wgx_det_acs #(
       .BM_W (BM_W),
@@ -527,172 +525,25 @@ module wgx_det_engine
       .o_pm    (pm)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      acs_end_r <= 1'b0;
-    end else begin
-      acs_end_r <= acs_valid_r && (acs_step_r == LAST_STEP);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    acs_end_lap_r <= acs_lap_r;
-  end
-
-  // -------------------------------------------------------------------------
-  // Survivor banks
-  // -------------------------------------------------------------------------
-  // Register the decisions before the write, since their fan-out into the
-  // flop array does not fit the ACS cycle. The first traceback read still
-  // comes three cycles after the last write.
-  logic                  tb_read_r;
-  logic [STEP_IDX_W-1:0] tb_row_r;
-  logic                  tb_lap_r;
-  logic [    STATES-1:0] surv_data;
-  logic                  surv_wen_r;
-  logic                  surv_lap_r;
-  logic [STEP_IDX_W-1:0] surv_step_r;
-  logic [    STATES-1:0] surv_pick_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      surv_wen_r <= 1'b0;
-    end else begin
-      surv_wen_r <= acs_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    surv_lap_r  <= acs_lap_r;
-    surv_step_r <= acs_step_r;
-    surv_pick_r <= pick;
-  end
-
-  wgx_ram_1r1w #(
-      .WIDTH(STATES),
-      .DEPTH(2 * STEPS)
-  ) u_survivors (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_wen  (surv_wen_r),
-      .i_waddr({surv_lap_r, surv_step_r}),
-      .i_wdata(surv_pick_r),
-      .i_wmask('1),
-      .i_ren  (tb_read_r),
-      .i_raddr({tb_lap_r, tb_row_r}),
-      .o_rdata(surv_data)
+  wgx_det_trace #(
+      .BLOCK (BLOCK),
+      .WARMUP(WARMUP),
+      .TAIL  (TAIL),
+      .PM_W  (PM_W)
+  ) u_trace (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (acs_valid_r),
+      .i_step       (acs_step_r),
+      .i_lap        (acs_lap_r),
+      .i_pick       (pick),
+      .i_pm         (pm),
+      .o_decided    (o_decided),
+      .o_decided_lap(o_decided_lap),
+      .o_decisions  (o_decisions)
   );
 
-  // -------------------------------------------------------------------------
-  // Best final state
-  // -------------------------------------------------------------------------
-  // Three rounds of pairwise compares. The lower state wins a tie.
-  logic       best1_valid_r;
-  logic       best2_valid_r;
-  logic       best1_lap_r;
-  logic       best2_lap_r;
-  pm_t        best1_pm_r    [4];
-  logic [2:0] best1_idx_r   [4];
-  pm_t        best2_pm_r    [2];
-  logic [2:0] best2_idx_r   [2];
-  pm_t        final_diff;
-  pm_t        round1_diff   [4];
-  pm_t        round2_diff   [2];
-
-  always_comb begin
-    for (int i = 0; i < 4; i++) begin
-      round1_diff[i] = pm[2*i+1] - pm[2*i];
-    end
-    for (int i = 0; i < 2; i++) begin
-      round2_diff[i] = best1_pm_r[2*i+1] - best1_pm_r[2*i];
-    end
-    final_diff = best2_pm_r[1] - best2_pm_r[0];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      best1_valid_r <= 1'b0;
-      best2_valid_r <= 1'b0;
-    end else begin
-      best1_valid_r <= acs_end_r;
-      best2_valid_r <= best1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    best1_lap_r <= acs_end_lap_r;
-    best2_lap_r <= best1_lap_r;
-    for (int i = 0; i < 4; i++) begin
-      best1_pm_r[i]  <= round1_diff[i][PM_W-1] ? pm[2*i+1] : pm[2*i];
-      best1_idx_r[i] <= round1_diff[i][PM_W-1] ? 3'(2 * i + 1) : 3'(2 * i);
-    end
-    for (int i = 0; i < 2; i++) begin
-      best2_pm_r[i]  <= round2_diff[i][PM_W-1] ? best1_pm_r[2*i+1] : best1_pm_r[2*i];
-      best2_idx_r[i] <= round2_diff[i][PM_W-1] ? best1_idx_r[2*i+1] : best1_idx_r[2*i];
-    end
-  end
-
-  // -------------------------------------------------------------------------
-  // Traceback
-  // -------------------------------------------------------------------------
-  logic             tb_data_r;
-  logic             tb_data_last_r;
-  logic [      2:0] tb_state_r;
-  logic             tb_bit;
-  logic [BLOCK-2:0] tb_shift_r;
-  logic             decided_r;
-  logic             decided_lap_r;
-  logic [BLOCK-1:0] decisions_r;
-
-  assign tb_bit = tb_state_r[2];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tb_read_r      <= 1'b0;
-      tb_data_r      <= 1'b0;
-      tb_data_last_r <= 1'b0;
-      tb_row_r       <= '0;
-      tb_lap_r       <= 1'b0;
-      decided_r      <= 1'b0;
-      decided_lap_r  <= 1'b0;
-    end else begin
-      tb_data_r      <= tb_read_r;
-      tb_data_last_r <= tb_read_r && (tb_row_r == HEAD_STEP);
-      if (best2_valid_r) begin
-        tb_read_r <= 1'b1;
-        tb_row_r  <= LAST_STEP;
-        tb_lap_r  <= best2_lap_r;
-      end else if (tb_read_r) begin
-        tb_row_r <= tb_row_r - 1'b1;
-        if (tb_row_r == HEAD_STEP) begin
-          tb_read_r <= 1'b0;
-        end
-      end
-      if (tb_data_r && tb_data_last_r) begin
-        decided_r     <= 1'b1;
-        decided_lap_r <= tb_lap_r;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (best2_valid_r) begin
-      tb_state_r <= final_diff[PM_W-1] ? best2_idx_r[1] : best2_idx_r[0];
-    end else if (tb_data_r) begin
-      tb_state_r <= {tb_state_r[1:0], surv_data[tb_state_r]};
-    end
-    if (tb_data_r) begin
-      tb_shift_r <= {tb_shift_r[BLOCK-3:0], tb_bit};
-    end
-    if (tb_data_r && tb_data_last_r) begin
-      decisions_r <= {tb_shift_r[BLOCK-2:0], tb_bit};
-    end
-  end
-
-  assign o_busy        = run_r || rd_valid_r || wh_valid_r || mul_valid_r || sum_valid_r;
-  assign o_decided     = decided_r;
-  assign o_decided_lap = decided_lap_r;
-  assign o_decisions   = decisions_r;
+  assign o_busy = run_r || rd_valid_r || wh_valid_r || mul_valid_r || sum_valid_r;
 
   // -------------------------------------------------------------------------
   // Assertions
@@ -735,12 +586,5 @@ module wgx_det_engine
   // Every sample reaches the buffer of a running window before its row is fetched.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wr_en || i_start || run_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_en && run_r) || (i_wr_row > fetch_row));
-
-  // The survivor write never reaches the bank under traceback.
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(surv_wen_r && tb_read_r) || (surv_lap_r != tb_lap_r));
-
-  // A new traceback waits for the previous one.
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !best2_valid_r || !tb_read_r);
 
 endmodule

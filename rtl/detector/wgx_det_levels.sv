@@ -6,9 +6,9 @@ module wgx_det_levels
   import wgx_pkg::*;
 #(
     parameter int YQ_W  = 7,
-    parameter int Q_W   = 7,
-    parameter int LVL_W = 10,
-    parameter int SQ_W  = 18
+    parameter int Q_W   = 8,
+    parameter int LVL_W = 11,
+    parameter int SQ_W  = 20
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,7 +28,7 @@ module wgx_det_levels
   localparam int SUM_W = TGT_W + 3;
   localparam int Y_SHIFT = Y_W - YQ_W;
   localparam int SCALE_W = SUM_W - Y_SHIFT;
-  localparam int PRED_SHIFT = NP_TAP_FRAC_W + Y_SHIFT;
+  localparam int PRED_SHIFT = NP_TAP_FRAC_W + Y_SHIFT - 1;
   localparam int PRED_W = TGT_W + NP_TAP_W + 1;
   localparam int PRED_SCALE_W = PRED_W - PRED_SHIFT;
   localparam int SQ_PROD_W = 2 * LVL_W;
@@ -108,7 +108,7 @@ module wgx_det_levels
       assign newer_tap = (j <= TGT_TAPS) ? target_r[c][(j-1)%TGT_TAPS] : '0;
       assign older_tap = (j >= 2) ? target_r[c][(j+TGT_TAPS-2)%TGT_TAPS] : '0;
 
-      // q(j) = (p1 g(j-1) + p2 g(j-2) + 512) >> 10
+      // q(j) = (p1 g(j-1) + p2 g(j-2) + 256) >> 9
       wgx_booth_mul #(
           .A_W(TGT_W),
           .B_W(NP_TAP_W),
@@ -206,7 +206,8 @@ module wgx_det_levels
   // Whitened levels
   // -------------------------------------------------------------------------
   // Level m holds b(k-1) to b(k-5) in bits 4 to 0 and has newest bit 1. The
-  // prediction tap q(j) enters with the sign opposite to bit k-j.
+  // table is in half steps, so the ML part enters twice. The prediction tap
+  // q(j) enters with the sign opposite to bit k-j.
   wlevel_t [1:0][31:0] wlevels_r;
   level_t  [1:0][ 7:0] levels_s4_r;
   pred_t   [1:0][ 4:0] pred_s4_r;
@@ -216,7 +217,7 @@ module wgx_det_levels
     for (int c = 0; c < 2; c++) begin
       for (int m = 0; m < 32; m++) begin
         wlevel_t total;
-        total = wlevel_t'(levels_s3_r[c][m>>2]);
+        total = wlevel_t'(levels_s3_r[c][m>>2]) <<< 1;
         for (int j = 1; j <= 5; j++) begin
           if (m[5-j]) begin
             total = total - wlevel_t'(pred_s3_r[c][j-1]);

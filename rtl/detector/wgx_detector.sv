@@ -25,9 +25,9 @@ module wgx_detector
   // Geometry and widths
   // -------------------------------------------------------------------------
   localparam int YQ_W = 7;
-  localparam int Z_W = YQ_W + 1;
-  localparam int Q_W = YQ_W;
-  localparam int LVL_W = 10;
+  localparam int Z_W = YQ_W + 2;
+  localparam int Q_W = YQ_W + 1;
+  localparam int LVL_W = Q_W + 3;
   localparam int SQ_W = 2 * LVL_W - 2;
   localparam int BM_W = SQ_W + 1;
   localparam int PM_W = BM_W + 2;

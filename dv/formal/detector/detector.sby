@@ -6,7 +6,7 @@ depth 120
 abc bmc3
 
 [script]
-read_slang wgx_pkg.sv wgx_ram_1r1w_model.sv wgx_csa_tree.sv wgx_add_fast.sv wgx_booth_mul.sv wgx_det_levels.sv wgx_det_acs.sv wgx_det_engine.sv wgx_det_sched.sv wgx_detector.sv wgx_det_formal.sv --top wgx_det_formal
+read_slang wgx_pkg.sv wgx_ram_1r1w_model.sv wgx_csa_tree.sv wgx_add_fast.sv wgx_booth_mul.sv wgx_det_levels.sv wgx_det_acs.sv wgx_det_trace.sv wgx_det_engine.sv wgx_det_sched.sv wgx_detector.sv wgx_det_formal.sv --top wgx_det_formal
 # The arithmetic library has its own proof, and the metric bounds of the ACS
 # and the value check of each window's table are run by the detector benches,
 # so those checks are dropped here. The table's load follows from the window
@@ -28,6 +28,7 @@ rtl/common/wgx_add_fast.sv
 rtl/common/wgx_booth_mul.sv
 rtl/detector/wgx_det_levels.sv
 rtl/detector/wgx_det_acs.sv
+rtl/detector/wgx_det_trace.sv
 rtl/detector/wgx_det_engine.sv
 rtl/detector/wgx_det_sched.sv
 rtl/detector/wgx_detector.sv

@@ -15,9 +15,10 @@ Y_SHIFT = 3
 Y_LIMIT = 63
 
 TAP_SHIFT = 7
-Z_LIMIT = 127
-Q_SHIFT = TAP_SHIFT + Y_SHIFT
-Q_LIMIT = 63
+Z_SHIFT = TAP_SHIFT - 1
+Z_LIMIT = 255
+Q_SHIFT = TAP_SHIFT + Y_SHIFT - 1
+Q_LIMIT = 127
 
 
 # ---------------------------------------------------------------------------
@@ -125,7 +126,7 @@ def detect_gate(y, target):
 # ---------------------------------------------------------------------------
 
 def prediction_taps(target, taps):
-    """Quantized prediction parts q(1) to q(5) of the whitened target."""
+    """Prediction parts q(1) to q(5) of the whitened target, in half steps."""
     g = [0] + [int(t) for t in target] + [0]
     p1, p2 = (int(t) for t in taps)
     q = []
@@ -136,7 +137,7 @@ def prediction_taps(target, taps):
 
 
 def np_levels(target, taps):
-    """Levels L(m) of the 32 branches whose newest bit is 1.
+    """Levels L(m) of the 32 branches whose newest bit is 1, in half steps.
 
     m holds b(k-1) to b(k-5) in bits 4 to 0.
     """
@@ -144,7 +145,7 @@ def np_levels(target, taps):
     q = prediction_taps(target, taps)
     levels = np.zeros(32, dtype=np.int64)
     for m in range(32):
-        total = int(half[m >> 2])
+        total = 2 * int(half[m >> 2])
         for j in range(1, 6):
             total -= (2 * ((m >> (5 - j)) & 1) - 1) * q[j - 1]
         levels[m] = total
@@ -152,8 +153,9 @@ def np_levels(target, taps):
 
 
 def whiten(current, prev1, prev2, p1, p2):
-    raw = (current << TAP_SHIFT) - p1 * prev1 - p2 * prev2 + (1 << (TAP_SHIFT - 1))
-    return np.clip(raw >> TAP_SHIFT, -Z_LIMIT, Z_LIMIT)
+    """Whitened samples in half steps."""
+    raw = (current << TAP_SHIFT) - p1 * prev1 - p2 * prev2 + (1 << (Z_SHIFT - 1))
+    return np.clip(raw >> Z_SHIFT, -Z_LIMIT, Z_LIMIT)
 
 
 def run_windows_np(z, live, levels):
