@@ -3,10 +3,10 @@
 // ---------------------------------------------------------------------------
 
 module wgx_det_acs #(
-    parameter int BM_W  = 19,
-    parameter int PM_W  = 21,
-    parameter int BM_LO = -16129,
-    parameter int BM_HI = 238896
+    parameter int BM_W  = 21,
+    parameter int PM_W  = 23,
+    parameter int BM_LO = -65025,
+    parameter int BM_HI = 967231
 ) (
     input logic i_clk,
     input logic i_rst_n,

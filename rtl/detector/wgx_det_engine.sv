@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------------
-// wgx_det_engine.sv  Windowed Viterbi engine with two-bank traceback
+// wgx_det_engine.sv  Windowed Viterbi engine: buffer, whitening, metrics
 // ---------------------------------------------------------------------------
 
 module wgx_det_engine
@@ -550,6 +550,10 @@ module wgx_det_engine
   // -------------------------------------------------------------------------
   if (WARMUP % LANES != 0 || BLOCK % LANES != 0 || TAIL % LANES != 0) begin : g_bad_geometry
     $error("wgx_det_engine: WARMUP, BLOCK and TAIL must be multiples of LANES");
+  end
+
+  if (Q_W < YQ_W + 1 || Z_W < YQ_W + 2) begin : g_bad_width
+    $error("wgx_det_engine: Q_W %0d or Z_W %0d cannot hold half steps", Q_W, Z_W);
   end
 
   if (STEPS != 2 ** STEP_IDX_W) begin : g_bad_window
