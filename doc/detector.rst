@@ -160,8 +160,10 @@ Each engine whitens its window's samples with its taps p1 and p2 (signed,
   z(k) = clip((128 yq(k) - p1 yq(k-1) - p2 yq(k-2) + 32) >> 6)
 
 where >> is an arithmetic shift (floor) and clip limits the result to the
-symmetric range -255 to +255. The result is in half steps of the sample, a
-step of 4 on the 10-bit scale, and rounds halves up. The two samples before the first step of a
+symmetric range -254 to +254. The result is in half steps of the sample, a
+step of 4 on the 10-bit scale, and rounds halves up. The clip is at 127
+whole steps, not at the 9-bit range, so that the ranges of z and of the
+metrics are those of whole steps. The two samples before the first step of a
 window come from the engine's history registers, which it loads at window
 start: samples 64k - 34 and 64k - 33 for window k of 1 or more, and zero for
 window 0, whose first step is sample 0 of the gate. Later steps use the
@@ -182,8 +184,8 @@ taps and g(-1) = g(4) = 0, the five prediction taps are
 
   q(j) = clip((p1 g(j-1) + p2 g(j-2) + 256) >> 9),   j = 1 to 5
 
-clipped to -127 to +127 (a step of 4 on the target scale and 1/128 on the
-taps). The 32 levels whose newest bit is 1 are indexed by m, which holds
+clipped to -126 to +126, that is 63 whole steps (a step of 4 on the target
+scale and 1/128 on the taps). The 32 levels whose newest bit is 1 are indexed by m, which holds
 b(k-1) to b(k-5) in bits 4 to 0, with a(i) = 2 b(i) - 1:
 
 ::
@@ -253,24 +255,24 @@ input and the half step of z and q.
 Quantity            Bits   Range
 =================== ====== =====================================================
 Tap p1, p2          9      -256 to +255, 128 is 1.0
-Whitened sample z   9      -255 to +255
-Prediction tap q    8      -127 to +127
-Level L(m)          11     -761 to +761
-Level square        20     0 to 579,121, unsigned
-Product z L(m)      19     -194,055 to +194,055
-Branch metric       21     -65,025 to +967,231
+Whitened sample z   9      -254 to +254
+Prediction tap q    8      -126 to +126
+Level L(m)          11     -756 to +756
+Level square        20     0 to 571,536, unsigned
+Product z L(m)      19     -192,024 to +192,024
+Branch metric       21     -64,516 to +955,584
 Metric difference   21     Difference of two branch metrics of a step,
-                           -1,032,256 to +1,032,256
+                           -1,020,100 to +1,020,100
 Path metric         23     Modulo 2^23, never normalized
 =================== ====== =====================================================
 
 A branch metric is (z - L)^2 - z^2, so for a given sample the metrics of one
-step differ by at most R = (255 + 761)^2 = 1,032,256. A state's path metric is
+step differ by at most R = (254 + 756)^2 = 1,020,100. A state's path metric is
 at most the candidate through each of its predecessors, whichever of its four
 metrics the survivor bits select, and at least the smallest metric of the
 previous step plus the smallest branch metric. Any state is reached from any
 other in three steps, so the path metrics of one step lie within 3R, and the
-two candidates of an add-compare-select lie within 4R = 4,129,024, which is
+two candidates of an add-compare-select lie within 4R = 4,080,400, which is
 below 2^22. The sign of the 23-bit difference therefore orders any two
 candidates, and the final best-state search uses the same rule. Four times
 the ML ranges of section 2 lie inside these.
