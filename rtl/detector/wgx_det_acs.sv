@@ -5,8 +5,8 @@
 module wgx_det_acs #(
     parameter int BM_W  = 21,
     parameter int PM_W  = 23,
-    parameter int BM_LO = -65025,
-    parameter int BM_HI = 967231
+    parameter int BM_LO = -64516,
+    parameter int BM_HI = 955584
 ) (
     input logic i_clk,
     input logic i_rst_n,

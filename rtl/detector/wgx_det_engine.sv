@@ -51,8 +51,8 @@ module wgx_det_engine
   localparam int PROD_W = Z_W + Q_W - 1;
   localparam int S_W = PROD_W + 3;
   localparam int PRODUCTS = 18;
-  localparam int Z_MAX = 2 ** (Z_W - 1) - 1;
-  localparam int LVL_MAX = 2 * (2 ** (YQ_W - 1) - 1) + 5 * (2 ** (Q_W - 1) - 1);
+  localparam int Z_MAX = 2 ** (Z_W - 1) - 2;
+  localparam int LVL_MAX = 2 * (2 ** (YQ_W - 1) - 1) + 5 * (2 ** (Q_W - 1) - 2);
   localparam int BM_LO = -(Z_MAX * Z_MAX);
   localparam int BM_HI = LVL_MAX * LVL_MAX + 2 * Z_MAX * LVL_MAX;
 
@@ -283,6 +283,8 @@ module wgx_det_engine
     wh_pred_r   <= $signed(prediction);
   end
 
+  // z is clipped at 127 whole steps (254), short of the 9-bit range, so that
+  // the range of z and the metric bounds stay those of whole steps.
   always_comb begin
     white = (WHITE_W'(wh_sample_r) <<< NP_TAP_FRAC_W) + WHITE_W'(2 ** (Z_SHIFT - 1))
           - WHITE_W'(wh_pred_r);

@@ -35,7 +35,7 @@ module wgx_det_levels
 
   localparam logic signed [SCALE_W-1:0] YQ_HIGH = SCALE_W'(2 ** (YQ_W - 1) - 1);
   localparam logic signed [SCALE_W-1:0] YQ_LOW = -YQ_HIGH;
-  localparam logic signed [PRED_SCALE_W-1:0] Q_HIGH = PRED_SCALE_W'(2 ** (Q_W - 1) - 1);
+  localparam logic signed [PRED_SCALE_W-1:0] Q_HIGH = PRED_SCALE_W'(2 ** (Q_W - 1) - 2);
   localparam logic signed [PRED_SCALE_W-1:0] Q_LOW = -Q_HIGH;
   localparam logic signed [PRED_W-1:0] PRED_ROUND = PRED_W'(2 ** (PRED_SHIFT - 1));
 

@@ -16,9 +16,9 @@ Y_LIMIT = 63
 
 TAP_SHIFT = 7
 Z_SHIFT = TAP_SHIFT - 1
-Z_LIMIT = 255
+Z_LIMIT = 254
 Q_SHIFT = TAP_SHIFT + Y_SHIFT - 1
-Q_LIMIT = 127
+Q_LIMIT = 126
 
 
 # ---------------------------------------------------------------------------
