@@ -185,8 +185,9 @@ taps and g(-1) = g(4) = 0, the five prediction taps are
   q(j) = clip((p1 g(j-1) + p2 g(j-2) + 256) >> 9),   j = 1 to 5
 
 clipped to -126 to +126, that is 63 whole steps (a step of 4 on the target
-scale and 1/128 on the taps). The 32 levels whose newest bit is 1 are indexed by m, which holds
-b(k-1) to b(k-5) in bits 4 to 0, with a(i) = 2 b(i) - 1:
+scale and 1/128 on the taps). The 32 levels whose newest bit is 1 are
+indexed by m, which holds b(k-1) to b(k-5) in bits 4 to 0, with
+a(i) = 2 b(i) - 1:
 
 ::
 
@@ -203,9 +204,13 @@ every target.
 The prediction taps and z are kept to half a step because the prediction
 parts of typical taps are only a few steps in size. Rounded to a whole step,
 they put the whitened levels of EPR4 at a gain of 64 with taps (-6, -63)
-up to 1.5 steps off, which costs most of the gain of the NP mode. The ML
-part stays on the whole step of section 2, which keeps the NP mode with zero
-taps exactly equal to the ML mode.
+up to 1.5 steps off, which costs most of the gain of the NP mode. In the
+instance test np_ml_ratio, with those taps at the SNR where the
+floating-point NPML detector reaches 1e-3, the ratio of the ML to the NP
+bit error rate is 1.08 with whole steps and 1.55 with half steps, against
+1.71 for the floating-point detectors. The ML part stays on the whole step
+of section 2, which keeps the NP mode with zero taps exactly equal to the ML
+mode.
 
 Per-Survivor Bits
 -----------------
