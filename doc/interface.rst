@@ -135,7 +135,7 @@ and are ignored on write. The table gives the map.
 Offset   Name             Access Reset           Description
 ======== ================ ====== =============== ===========================================
 0x000    ID               RO     0x57475844      Block identifier
-0x004    VERSION          RO     0x00010000      Release, major in bits 31:16 and minor in 15:0
+0x004    VERSION          RO     0x00010001      Release, major in bits 31:16 and minor in 15:0
 0x008    CONTROL          RW     0               Bit 0 SETUP_COMMIT
 0x00C    STATUS           RO     see below       Engine and queue state
 0x010    IRQ_STATUS       W1C    0               Sticky interrupt causes

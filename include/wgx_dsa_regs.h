@@ -61,7 +61,7 @@
  * Identification and sizes
  * --------------------------------------------------------------------------- */
 #define WGX_ID_VALUE                0x57475844u
-#define WGX_VERSION_VALUE           0x00010000u
+#define WGX_VERSION_VALUE           0x00010001u
 #define WGX_DET_LATENCY_VALUE       256u
 #define WGX_EQ_TAPS                 10u
 #define WGX_TARGET_TAPS             4u

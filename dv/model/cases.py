@@ -97,7 +97,7 @@ def regs_reset(build_dir):
     s.comment("identity and reset values, first access right after reset")
     s.reset(4)
     s.rd("ID", 0x57475844)
-    s.rd("VERSION", 0x00010000)
+    s.rd("VERSION", 0x00010001)
     s.rd("CONTROL", 0)
     s.rd("STATUS", 0, STATUS_MASK)
     s.rd("IRQ_STATUS", 0)
@@ -138,7 +138,7 @@ def regs_reset(build_dir):
     for name in READ_ONLY:
         s.wr(name, 0x5A5A5A5A, scr.SLVERR)
     s.rd("ID", 0x57475844)
-    s.rd("VERSION", 0x00010000)
+    s.rd("VERSION", 0x00010001)
     s.rd("DET_LATENCY", 256)
     s.rd("QUEUE_STATUS", 0x200)
     s.rd("RING_WR", 0)

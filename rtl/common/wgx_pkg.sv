@@ -8,7 +8,7 @@ package wgx_pkg;
   // Identification
   // -------------------------------------------------------------------------
   localparam logic [31:0] BLOCK_ID = 32'h5747_5844;
-  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0001;
 
   // -------------------------------------------------------------------------
   // Sample path widths

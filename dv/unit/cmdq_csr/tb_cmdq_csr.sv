@@ -642,7 +642,7 @@ module tb;
   function automatic logic [31:0] reset_value(logic [11:0] a);
     case (a)
       12'h000: return 32'h5747_5844;
-      12'h004: return 32'h0001_0000;
+      12'h004: return 32'h0001_0001;
       12'h01C: return 32'd256;
       12'h040: return 32'h200;
       12'h100: return 32'h0000_0C01;
