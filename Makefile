@@ -248,7 +248,7 @@ PNR_TOP    ?= $(TOP)
 PNR_LIST   := $(patsubst $(PNR_TOP):%,%,$(filter $(PNR_TOP):%,$(SYNTH_TOPS)))
 PNR_DIR    := $(BUILD)/pnr/$(PNR_TOP)
 ROUTED     := $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v
-GATE_TESTS ?= measure_basic stream_bits_only scope_near_full
+GATE_TESTS ?= measure_basic stream_bits_only scope_near_full np_measure_basic
 # EQ_ROUTED=0 proves the synthesized netlist alone, for a top without layout.
 EQ_ROUTED  ?= 1
 
