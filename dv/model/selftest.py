@@ -652,26 +652,24 @@ def fit_gate_instants():
                 true = start + (phase + np.arange(-4, 3000)) * period
                 true = true[true >= start - 2 * period]
                 end = start + 2000 * period
-                for record_skips in (True, False):
-                    result = timing_fit.gate_instants(start, end, step, true,
-                                                      record_skips=record_skips)
-                    assert len(result.corrections) == 13
-                    for c in result.corrections:
-                        assert 8.0 * c.cycle <= result.times[c.sample] < 8.0 * c.cycle + 8.0
-                    inside = np.count_nonzero((true >= start) & (true < end))
-                    first = int(np.argmax(true >= start))
-                    assert len(result.times) == inside - result.shift + first
-                    assert abs(result.shift - first) <= 2, (rate, offset, phase)
-                    # With the skipped T held in c(x), a window split by the skip is bent
-                    if record_skips and any(c.skipped for c in result.corrections):
-                        continue
-                    # The step follows a correction by three cycles, so the phase
-                    # settles with the slope, by the last window within 0.005 T
-                    settled = result.times[result.fit_end - 16:result.fit_end]
-                    error = timing_fit.true_error(settled, true)
-                    assert np.max(np.abs(error)) < 0.005, (rate, offset, phase, error)
-                    slope = result.corrections[-1].slope
-                    assert abs(slope - offset / (1 + offset)) < 2e-5, (rate, offset, phase)
+                result = timing_fit.gate_instants(start, end, step, true)
+                assert len(result.corrections) == 13
+                for c in result.corrections:
+                    assert 8.0 * c.cycle <= result.times[c.sample] < 8.0 * c.cycle + 8.0
+                    # Only a move that lands on the windows skips
+                    assert c.lands or not c.skipped, (rate, offset, phase)
+                inside = np.count_nonzero((true >= start) & (true < end))
+                first = int(np.argmax(true >= start))
+                assert len(result.times) == inside - result.shift + first
+                assert abs(result.shift - first) <= 2, (rate, offset, phase)
+                # A window split by a skip is added back whole, and the step
+                # follows a correction by three cycles, so the phase settles
+                # with the slope, by the last window within 0.005 T
+                settled = result.times[result.fit_end - 16:result.fit_end]
+                error = timing_fit.true_error(settled, true)
+                assert np.max(np.abs(error)) < 0.005, (rate, offset, phase, error)
+                slope = result.corrections[-1].slope
+                assert abs(slope - offset / (1 + offset)) < 2e-5, (rate, offset, phase)
 
 
 @check

@@ -111,30 +111,23 @@ def window_phase(values, tones, goal, step=None):
     return float(wrap(measured - goal))
 
 
-def infer_skips(corrections):
-    """Tone index advance of each T-sample, from falls of the correction by over T / 2."""
-    corrections = np.asarray(corrections, dtype=np.float64)
-    falls = np.zeros(len(corrections), dtype=np.int64)
-    falls[1:] = np.diff(corrections) < -0.5
-    return np.cumsum(falls)
-
-
 def window_phis(samples, corrections, goal, step=None, skips=None):
     """phi(j) in T of every window of the fit, unwrapped, NaN for a weak window.
 
     samples holds the T-sample values of the windows in order, and
-    corrections c(x) = x - t(x) / nco_step at each of them, in T: the NCO
-    placed the T-instant that much earlier than the free-running one, and
-    a skipped T-instant shows as a fall by one T. A skip advances the tone
-    index by one. skips gives that advance per T-sample, or it is taken
-    from falls of c(x) by more than T / 2. step (nco_step in samples) sets
-    the harmonic bias share, none if left out. The arctangent table and the
-    reciprocal of nco_step are taken exact.
+    corrections c(x) = x + k(x) - t(x) / nco_step at each of them, in T,
+    where k(x) counts the T-instants skipped up to and including the block
+    of x. The NCO placed the T-instant that much earlier than the
+    free-running one, and a skip leaves c(x) on the same turn. skips gives
+    k(x) per T-sample, which also advances its tone index, none if left
+    out. step (nco_step in samples) sets the harmonic bias share, none if
+    left out. The arctangent table and the reciprocal of nco_step are
+    taken exact.
     """
     samples = np.asarray(samples, dtype=np.float64)
     corrections = np.asarray(corrections, dtype=np.float64)
     if skips is None:
-        skips = infer_skips(corrections)
+        skips = np.zeros(len(samples), dtype=np.int64)
     tones = np.arange(len(samples)) + np.asarray(skips, dtype=np.int64)
     count = len(samples) // WINDOW
     phis = np.full(count, np.nan)
@@ -192,6 +185,8 @@ class Correction:
     applied: float
     slope: float
     skipped: bool
+    clamped: bool = False
+    lands: bool = True
 
 
 @dataclass
@@ -230,7 +225,7 @@ def ideal_measure(true):
 
 
 def gate_instants(start, end, step, true, fit_start=FIT_START, fit_len=FIT_LEN,
-                  span=SPAN_CYCLES, weak=(), measure=None, enable=True, record_skips=True):
+                  span=SPAN_CYCLES, weak=(), measure=None, enable=True):
     """T-instants from a gate's first sample `start` to its end `end` (both in samples).
 
     The NCO runs at `step` samples a T-sample from the gate's first sample
@@ -239,16 +234,24 @@ def gate_instants(start, end, step, true, fit_start=FIT_START, fit_len=FIT_LEN,
     last T-sample, and its step STEP_DELAY cycles later. `true` holds the
     channel's T-instants, from which the windows read their phase unless
     `measure` (window times and true indices to phase in T) is given.
-    Windows listed in `weak` have no usable tone. A skip advances the tone
-    index, and the correction in force c(x) holds the skipped T unless
-    record_skips is cleared.
+    Windows listed in `weak` have no usable tone. The correction in force
+    is c(x) = x + k(x) - t(x) / nco_step, with k(x) the T-instants skipped
+    up to and including the block of x.
+
+    A move that would leave P + D below zero skips one T-instant while it
+    lands on the windows, that is while the T-sample index of the cycle
+    before it, plus eight, lies below fit_start + 16 N. A later move clamps
+    the first T-instant of its block to the block start instead, and the
+    later T-instants keep the full move. A skip advances the tone index of
+    the later T-samples by one.
 
     After the last correction the T-samples sit on the true T-instants
     nearest the corrected NCO, which gives `shift`, the true index less the
     T-sample index. `margin` is the smallest distance in T of a decision
     from the point where it would change the count: a skip, the branch of
     the first phase, the nearest true T-instant and the T-instant nearest
-    the gate end.
+    the gate end. The loop, which runs from 12 cycles after the last
+    correction, is taken to hold the T-samples on the true T-instants.
     """
     true = np.asarray(true, dtype=np.float64)
     measure = measure or ideal_measure(true)
@@ -266,9 +269,11 @@ def gate_instants(start, end, step, true, fit_start=FIT_START, fit_len=FIT_LEN,
     rate = float(step)
     skips = 0
     k = 0
+    cycle_first = {}
+    clamp_next = None
 
     def in_force(index, at, skipped):
-        return (start + (index + (0 if record_skips else skipped)) * step - at) / step
+        return (start + (index + skipped) * step - at) / step
 
     while True:
         cycle = int(np.floor(t / 8.0))
@@ -286,19 +291,27 @@ def gate_instants(start, end, step, true, fit_start=FIT_START, fit_len=FIT_LEN,
             difference = float(wrap(value - in_force(k, t, skips)))
             phase = t - 8.0 * cycle
             moved = phase - difference * step
-            margin = min(margin, abs(moved) / step)
-            skipped = moved < 0
+            lands = cycle_first.get(cycle - 1, k) + 8 < last_window
+            skipped = lands and moved < 0
+            clamped = not lands and moved < 0
+            if lands:
+                margin = min(margin, abs(moved) / step)
             if skipped:
                 moved += rate
                 skips += 1
-            t = 8.0 * cycle + moved
+            if clamped:
+                t = 8.0 * cycle
+                clamp_next = t + moved + rate
+            else:
+                t = 8.0 * cycle + moved
             steps.append((cycle + STEP_DELAY, step * (1.0 - slope)))
             corrections.append(Correction(window, k, cycle, value, in_force(k, t, skips), slope,
-                                          skipped))
+                                          skipped, clamped, lands))
         if t >= end:
             break
         times.append(t)
         ticks.append(origin + k + skips)
+        cycle_first.setdefault(cycle, k)
 
         # Window end
         if fit_start <= k < last_window and (k - fit_start) % WINDOW == WINDOW - 1:
@@ -320,7 +333,8 @@ def gate_instants(start, end, step, true, fit_start=FIT_START, fit_len=FIT_LEN,
                     fit = line(phis)
                     pending.append((cycle + span, window, (fit[0], fit[1], len(phis))))
         k += 1
-        t += rate
+        t = t + rate if clamp_next is None else clamp_next
+        clamp_next = None
 
     # Loop tracking after the fit
     times = np.asarray(times)

@@ -225,33 +225,40 @@ module tb;
   int  nco_gate;
   int  nco_block;
   real period_start;
-  real instants        [$];
-  int  values          [$];
-  int  tv_cycle        [$];
-  int  moved_index     [$];
-  real moved_step      [$];
-  real rtl_phi         [$];
-  int  load_cycle      [$];
-  real load_move       [$];
+  real instants          [$];
+  int  values            [$];
+  int  tv_cycle          [$];
+  int  moved_index       [$];
+  real moved_step        [$];
+  real rtl_phi           [$];
+  int  load_cycle        [$];
+  real load_move         [$];
+  bit  load_lands        [$];
+  int  tone_skips        [$];
+  int  skip_total;
+  bit  last_lands;
   int  negative_events;
   int  clamp_events;
   int  skip_events;
+  int  late_clamp_events;
+  int  late_skip_events;
   int  fit_end_index;
 
   // measured figures
   int  span_worst;
   int  span_windows;
   int  steps_checked;
-  int  span_histogram  [int];
+  int  span_histogram    [int];
   int  residual_gates;
   int  residual_above;
   real residual_worst;
   int  negative_gates;
+  int  late_skip_gates;
   int  slip_gates;
   int  window_gates;
-  int  case_gates      [string];
-  int  case_above      [string];
-  real case_worst      [string];
+  int  case_gates        [string];
+  int  case_above        [string];
+  real case_worst        [string];
   int  window_fd;
 
   task automatic fail(string message);
@@ -315,9 +322,10 @@ module tb;
       end
     end
     $display(
-        "phase %0.2f Gb/s %0.2f %% start %0.4f T: %0d corrections, %0d skips, %0d clamped, %0d with P negative, %0d slips after the fit, residual max %0.4f T at T %0d",
+        "phase %0.2f Gb/s %0.2f %% start %0.4f T: %0d corrections, %0d skips, %0d clamped, %0d with P negative, %0d clamped and %0d skipped after the windows, %0d slips after the fit, residual max %0.4f T at T %0d",
         gates[g].rate, 100.0 * gates[g].freq_offset, gates[g].start_fraction, moved_index.size(),
-        skip_events, clamp_events, negative_events, slips, worst, worst_at);
+        skip_events, clamp_events, negative_events, late_clamp_events, late_skip_events, slips,
+        worst, worst_at);
     name = $sformatf("%0.2f Gb/s %0.2f %%", gates[g].rate, 100.0 * gates[g].freq_offset);
     if (!case_gates.exists(name)) begin
       case_gates[name] = 0;
@@ -335,7 +343,11 @@ module tb;
     end
     if (clamp_events != 0 || negative_events != 0) begin
       negative_gates++;
-      fail($sformatf("gate %0d: a fit correction left P negative", g));
+      fail($sformatf("gate %0d: a fit correction landing on the windows left P negative", g));
+    end
+    if (late_skip_events != 0) begin
+      late_skip_gates++;
+      fail($sformatf("gate %0d: a fit correction after the windows skipped a T-instant", g));
     end
     if (slips != 0) begin
       slip_gates++;
@@ -420,9 +432,10 @@ module tb;
   // -------------------------------------------------------------------------
   // Window log for the model comparison
   // -------------------------------------------------------------------------
-  // The correction in force at T-sample x is c(x) = x - t(x) / nco_step, with
-  // t(x) its T-instant from the gate's first sample, so a T-instant placed
-  // later lowers it and a skipped one lowers it by one T.
+  // The correction in force at T-sample x is c(x) = x + k(x) - t(x) / nco_step,
+  // with t(x) its T-instant from the gate's first sample and k(x) the
+  // T-instants skipped up to and including its block. A T-instant placed
+  // later lowers it, and a skip leaves it on the same turn.
   task automatic log_windows(int g);
     int  windows;
     int  goal_half;
@@ -439,8 +452,10 @@ module tb;
     for (int j = 0; j < windows; j++) begin
       string samples;
       string moves;
+      string skipped;
       samples = "";
       moves   = "";
+      skipped = "";
       for (int i = 0; i < WINDOW_T; i++) begin
         int k;
         k = gates[g].fit_start + j * WINDOW_T + i;
@@ -449,11 +464,15 @@ module tb;
           return;
         end
         samples = {samples, $sformatf(" %0d", values[k])};
-        moves   = {moves, $sformatf(" %0.6f", real'(k) - (instants[k] - origin) / step)};
+        moves = {
+          moves, $sformatf(" %0.6f", real'(k + tone_skips[k]) - (instants[k] - origin) / step)
+        };
+        skipped = {skipped, $sformatf(" %0d", tone_skips[k])};
       end
       $fdisplay(window_fd, "window %0d %0.6f", j, j < rtl_phi.size() ? rtl_phi[j] : 0.0);
       $fdisplay(window_fd, "samples%s", samples);
       $fdisplay(window_fd, "corrections%s", moves);
+      $fdisplay(window_fd, "skips%s", skipped);
     end
   endtask
 
@@ -476,16 +495,17 @@ module tb;
   // Main sequence
   // -------------------------------------------------------------------------
   initial begin
-    failures       = 0;
-    span_worst     = 0;
-    span_windows   = 0;
-    steps_checked  = 0;
-    residual_gates = 0;
-    residual_above = 0;
-    residual_worst = 0.0;
-    negative_gates = 0;
-    slip_gates     = 0;
-    window_gates   = 0;
+    failures        = 0;
+    span_worst      = 0;
+    span_windows    = 0;
+    steps_checked   = 0;
+    residual_gates  = 0;
+    residual_above  = 0;
+    residual_worst  = 0.0;
+    negative_gates  = 0;
+    late_skip_gates = 0;
+    slip_gates      = 0;
+    window_gates    = 0;
     load_files();
     window_fd = $fopen({run_dir, "/windows.txt"}, "w");
     rst_n = 1'b0;
@@ -560,39 +580,65 @@ module tb;
         rtl_phi.delete();
         load_cycle.delete();
         load_move.delete();
-        negative_events = 0;
-        clamp_events    = 0;
-        skip_events     = 0;
-        fit_end_index   = 0;
+        load_lands.delete();
+        tone_skips.delete();
+        skip_total        = 0;
+        last_lands        = 1'b1;
+        negative_events   = 0;
+        clamp_events      = 0;
+        skip_events       = 0;
+        late_clamp_events = 0;
+        late_skip_events  = 0;
+        fit_end_index     = 0;
       end else begin
         nco_block++;
       end
+      if (`FIT_NCO.o_skip) skip_total++;
       for (int k = 0; k < int'(`FIT_NCO.o_count); k++) begin
         instants.push_back(real'(nco_block * LANES) + real'(hot_index(`FIT_NCO.o_base_hot[k]
                            )) + real'(`FIT_NCO.o_mu[k]) / 1024.0);
+        tone_skips.push_back(skip_total);
       end
     end
     if (`FIT_NCO.o_start) period_start = real'(`FIT_NCO_PERIOD) / real'(1 << STEP_FRAC_W);
 
     // The candidates of this cycle carry every correction issued before it,
-    // and their T-instants leave the NCO next cycle.
+    // and their T-instants leave the NCO next cycle. Only a move that lands
+    // on the windows may skip, and it must never be clamped. A later move
+    // keeps the clamp and must never skip.
+    if ((`FIT_BUSY || load_cycle.size() != 0) && `FIT_NCO_ACTIVE && `FIT_NCO_PHASE < 0 &&
+        (last_lands || (load_lands.size() != 0 && load_lands[0])))
+      negative_events++;
     if (load_cycle.size() != 0 && `FIT_NCO_ACTIVE) begin
-      if (`FIT_NCO_CLAMP) clamp_events++;
-      if (`FIT_NCO_SKIP) skip_events++;
+      bit lands;
+      lands = 1'b0;
       while (load_cycle.size() != 0 && load_cycle[0] < cycle) begin
         moved_index.push_back(instants.size());
         moved_step.push_back(load_move[0]);
+        lands = lands || load_lands[0];
         void'(load_cycle.pop_front());
         void'(load_move.pop_front());
+        void'(load_lands.pop_front());
+      end
+      last_lands = lands;
+      if (lands) begin
+        if (`FIT_NCO_CLAMP) clamp_events++;
+        if (`FIT_NCO_SKIP) skip_events++;
+      end else begin
+        if (`FIT_NCO_CLAMP) late_clamp_events++;
+        if (`FIT_NCO_SKIP) late_skip_events++;
       end
       fit_end_index = instants.size() + LANES;
     end
+
+    // A move lands on the windows when the NCO's T-sample index in its
+    // cycle, plus eight, lies below the end of the last window.
     if (`FIT_LOAD) begin
       load_cycle.push_back(cycle);
       load_move.push_back(real'(`FIT_LOAD_MOVE) / real'(1 << STEP_FRAC_W));
+      load_lands.push_back(
+          instants.size() + LANES < gates[nco_gate].fit_start + WINDOW_T * windows_of(nco_gate));
     end
-    if ((`FIT_BUSY || load_cycle.size() != 0) && `FIT_NCO_ACTIVE && `FIT_NCO_PHASE < 0)
-      negative_events++;
     if (`FIT_PHI_VALID) rtl_phi.push_back(`FIT_PHI / `FIT_PHI_ONE);
 
     if (tv.start) begin
@@ -625,8 +671,9 @@ module tb;
     end
     if (residual_gates != 0) begin
       $display(
-          "phase sweep summary: %0d gates, worst %0.4f T, %0d above %0.2f T, %0d with P negative, %0d with slips",
-          residual_gates, residual_worst, residual_above, PHASE_LIMIT, negative_gates, slip_gates);
+          "phase sweep summary: %0d gates, worst %0.4f T, %0d above %0.2f T, %0d with P negative, %0d skipped after the windows, %0d with slips",
+          residual_gates, residual_worst, residual_above, PHASE_LIMIT, negative_gates,
+          late_skip_gates, slip_gates);
     end
     if (span_windows != 0) begin
       string line;

@@ -53,13 +53,15 @@ def read_log(path):
                                   offset=float(words[3]), fraction=float(words[4]),
                                   goal=0.5 if int(words[5]) else 0.0, windows=int(words[6]),
                                   rtl_count=int(words[7]), step=float(words[8]), rtl=[],
-                                  samples=[], corrections=[]))
+                                  samples=[], corrections=[], skips=[]))
             elif words[0] == "window":
                 gates[-1]["rtl"].append(float(words[2]))
             elif words[0] == "samples":
                 gates[-1]["samples"].append([int(v) for v in words[1:]])
             elif words[0] == "corrections":
                 gates[-1]["corrections"].append([float(v) for v in words[1:]])
+            elif words[0] == "skips":
+                gates[-1]["skips"].append([int(v) for v in words[1:]])
     return gates
 
 
@@ -90,8 +92,14 @@ def main():
             continue
         samples = [v for window in gate["samples"] for v in window]
         corrections = [v for window in gate["corrections"] for v in window]
+        skips = [v for window in gate["skips"] for v in window]
+        if len(skips) != len(samples) or len(corrections) != len(samples):
+            print(f"windows {label}: the log holds {len(samples)} T-samples, "
+                  f"{len(corrections)} corrections and {len(skips)} skip counts")
+            failed += 1
+            continue
         model = [float(v) for v in window_phis(samples, corrections, gate["goal"],
-                                               step=gate["step"])]
+                                               step=gate["step"], skips=skips)]
         if len(model) != gate["windows"]:
             print(f"windows {label}: the model gave {len(model)} phases for "
                   f"{gate['windows']} windows")
@@ -102,13 +110,14 @@ def main():
             failed += 1
             continue
         split = sum(1 for window in gate["corrections"] if split_window(window))
+        skipped = skips[-1] if skips else 0
         differences = [wrap(r - m) for r, m in zip(gate["rtl"], model)]
         steps = [(gate["rtl"][j] - gate["rtl"][j - 1]) - (model[j] - model[j - 1])
                  for j in range(1, len(model))]
         gate_worst = max(abs(d) for d in differences)
         worst = max(worst, gate_worst)
-        print(f"windows {label}: {split} of {len(model)} windows split, phi(j) off by at most "
-              f"{gate_worst:.4f} T")
+        print(f"windows {label}: {split} of {len(model)} windows split, {skipped} skips, "
+              f"phi(j) off by at most {gate_worst:.4f} T")
         print("  unit  " + " ".join(f"{v:.4f}" for v in gate["rtl"]))
         print("  model " + " ".join(f"{v:.4f}" for v in model))
         if split == 0:
