@@ -44,9 +44,9 @@ def settled_gate(bench, pattern, cycles, load=None, **kwargs):
     Each try places the gate's last T-instant another fraction of a T
     before its end, or makes the gate a cycle longer, so that it samples
     another starting phase. The gate's corrections must skip no T-instant,
-    so that its count does not hang on how a window split by a skip is
-    added back. With load given as (low, high) the first correction must
-    also move the NCO by low to high T.
+    so that its count never hangs on a skip decision of the instance. With
+    load given as (low, high) the first correction must also move the NCO
+    by low to high T.
     """
     saved = copy.deepcopy(bench.track)
     for extra in range(PLACEMENT_TRIES):
