@@ -673,6 +673,30 @@ def fit_gate_instants():
 
 
 @check
+def fit_late_move_keeps_the_clamp():
+    # With three windows the only move lands after them, so a move before
+    # the block start clamps its first T-instant and skips none
+    clamped = 0
+    for offset in (-0.002, 0.002):
+        step = round(2.0 * (1 << 28)) / float(1 << 28)
+        period = step / (1.0 + offset)
+        for phase in np.linspace(0.0, 1.0, 16, endpoint=False):
+            start = 800.0
+            true = start + (phase + np.arange(-4, 3000)) * period
+            true = true[true >= start - 2 * period]
+            end = start + 2000 * period
+            result = timing_fit.gate_instants(start, end, step, true, fit_len=48)
+            assert len(result.corrections) == 1
+            move = result.corrections[0]
+            assert not move.lands and not move.skipped, (offset, phase)
+            clamped += move.clamped
+            inside = np.count_nonzero((true >= start) & (true < end))
+            first = int(np.argmax(true >= start))
+            assert len(result.times) == inside - result.shift + first
+    assert clamped > 0
+
+
+@check
 def fit_erased_and_short():
     step = 3.84 / 3.6
     start = 800.0
