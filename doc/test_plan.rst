@@ -56,8 +56,9 @@ timing_slips_drift     Loop slips in 60 gates at 13 dB and 2.7 Gb/s with a drift
 timing_slips_high_27   Loop slips in 50 gates at 12 dB and 2.7 Gb/s with offsets of
                        -0.2 % and +0.2 %
 timing_fit_phase       Starting phase in 16 steps over one T at 1.92 and 3.6 Gb/s and
-                       -0.2 % and +0.2 %, residual phase error from bit 300, no fit
-                       correction that leaves P negative, no slip after the fit
+                       -0.2 % and +0.2 %, residual phase error from bit 300, no move
+                       landing on the windows that leaves P negative, no later move
+                       that skips, no slip after the fit
 timing_fit_span        Cycles from each fit window's last T-sample to the first T-sample
                        its correction moves, every window at 1.92 and 3.6 Gb/s
 timing_fit_windows     phi(j) of every fit window against the fit model within 0.0115 T,
