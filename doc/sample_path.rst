@@ -114,9 +114,10 @@ block, at most eight, and the next phase is the first candidate at or above
 always reach 8.0 while the magnitude of D stays below T / 2. A gate starts with P = 0, so the
 first T-instant is the gate's first sample.
 
-A correction of the zero-phase start that would leave P + D below zero is
-applied as D plus the step, so the candidate before the block start is
-dropped instead of clamped (see Zero-Phase Start). The loop's own
+A correction of the zero-phase start that lands on the fit's windows and
+would leave P + D below zero is applied as D plus the step, so the
+candidate before the block start is dropped instead of clamped (see
+Zero-Phase Start). The fit's later corrections and the loop's own
 corrections keep the clamp.
 
 In a cycle without samples the NCO adds D to the held phase P instead of
@@ -511,7 +512,8 @@ added to P in the first cycle with samples from cycle 6 on. P is never left
 negative by a move that lands on the windows: when P + Dp < 0 in that
 cycle, the NCO applies Dp + T (T the step of its multiples), which skips one
 preamble T-instant. A move is taken to land on the windows when the NCO's
-T-sample index in cycle 5, plus eight, lies below fit_start + 16 N. A later
+T-sample index in cycle 5, plus eight, lies below fit_start + 16 N, the
+index being the count of T-samples emitted before that cycle's block. A later
 move, small once the line has settled, keeps the NCO's clamp of its first
 candidate at zero, as the loop's corrections do, so no T-instant of the
 sync mark is skipped. With skips allowed to the end of the fit, the
