@@ -66,7 +66,8 @@ module wgx_dma_region
   logic [           31:0] bytes_r;
   logic [BEAT_ADDR_W-1:0] addr_r;
   logic [    LIMIT_W-1:0] length_r;
-  logic [           24:0] left;
+  logic [           24:0] left_r;
+  logic [           24:0] left_nxt;
   logic [    LIMIT_W-1:0] remaining_r;
   logic [    LIMIT_W-1:0] issue_left_r;
   logic [  PENDING_W-1:0] pending_r;
@@ -98,15 +99,24 @@ module wgx_dma_region
   // -------------------------------------------------------------------------
   // Region limit
   // -------------------------------------------------------------------------
+  // The room left in the window is taken from the offset port in the cycle
+  // of open. A prefix adder keeps that port path short, because a unit laid
+  // out alone puts hold buffers on it.
+  wgx_add_fast #(
+      .WIDTH(25)
+  ) u_left (
+      .i_a    ({1'b0, size_r}),
+      .i_b    (~{1'b0, i_offset[31:8]}),
+      .i_carry(1'b1),
+      .o_sum  (left_nxt)
+  );
+
   assign open_ok = i_open && !active_r;
 
   // A region that would pass the window end is cut at the window end, and an
-  // offset beyond the window gives an empty region. The room left in the
-  // window is taken from the registered offset in the cycle after open, so
-  // the offset port drives no subtractor.
+  // offset beyond the window gives an empty region.
   always_comb begin
-    left       = {1'b0, size_r} - {1'b0, offset_r};
-    left_beats = left[24] ? '0 : {left[23:0], 4'b0000};
+    left_beats = left_r[24] ? '0 : {left_r[23:0], 4'b0000};
     limit      = left_beats;
     if (length_r != '0 && length_r < left_beats) begin
       limit = length_r;
@@ -159,6 +169,7 @@ module wgx_dma_region
       addr_r        <= '0;
       offset_r      <= '0;
       length_r      <= '0;
+      left_r        <= '0;
       remaining_r   <= '0;
       issue_left_r  <= '0;
       pending_r     <= '0;
@@ -180,6 +191,7 @@ module wgx_dma_region
         bytes_r   <= '0;
         offset_r  <= i_offset[31:8];
         length_r  <= i_length[31:4];
+        left_r    <= left_nxt;
       end
 
       // address and limits, one cycle after open
