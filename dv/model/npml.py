@@ -15,7 +15,10 @@ TAP_MAX = 255
 
 Y_SHIFT = 3
 Y_LIMIT = 63
-Z_LIMIT = 127
+Z_SHIFT = 6
+Z_LIMIT = 254
+Q_SHIFT = 9
+Q_LIMIT = 126
 
 ACC_FRACTION = 16
 ACC_MIN = TAP_MIN << ACC_FRACTION
@@ -159,16 +162,17 @@ def quantize(values):
 
 
 def exact_whiten(yq, c1, c2):
-    """z(k) = clip((128 yq(k) - p1 yq(k-1) - p2 yq(k-2) + 64) >> 7), zero history at gate start.
+    """z(k) = clip((128 yq(k) - p1 yq(k-1) - p2 yq(k-2) + 32) >> 6), zero history at gate start.
 
-    A window takes the two samples before its first step from the gate, so
-    whitening the whole gate with the window's taps gives every window's z.
+    z is in half steps of yq, clipped to +-254. A window takes the two
+    samples before its first step from the gate, so whitening the whole gate
+    with the window's taps gives every window's z.
     """
     yq = np.asarray(yq, dtype=np.int64)
     z = TAP_UNIT * yq
     z[1:] -= c1 * yq[:-1]
     z[2:] -= c2 * yq[:-2]
-    return np.clip((z + (TAP_UNIT >> 1)) >> 7, -Z_LIMIT, Z_LIMIT)
+    return np.clip((z + (1 << (Z_SHIFT - 1))) >> Z_SHIFT, -Z_LIMIT, Z_LIMIT)
 
 
 def ml_levels(target):
@@ -185,22 +189,24 @@ def ml_levels(target):
 
 
 def prediction_taps(target, c1, c2):
-    """q(j) = clip((p1 g(j-1) + p2 g(j-2) + 512) >> 10) for j = 1 to 5."""
+    """q(j) = clip((p1 g(j-1) + p2 g(j-2) + 256) >> 9) for j = 1 to 5, in half steps."""
     g = [0] + [int(t) for t in target] + [0, 0]
-    return np.array([np.clip((c1 * g[j] + c2 * g[j - 1] + 512) >> 10, -Y_LIMIT, Y_LIMIT)
+    return np.array([np.clip((c1 * g[j] + c2 * g[j - 1] + (1 << (Q_SHIFT - 1))) >> Q_SHIFT,
+                             -Q_LIMIT, Q_LIMIT)
                      for j in range(1, 6)], dtype=np.int64)
 
 
 def exact_levels(target, c1, c2):
-    """Level of every index {b(k), ..., b(k-5)}, b(k) in bit 5.
+    """Level of every index {b(k), ..., b(k-5)}, b(k) in bit 5, in half steps.
 
-    The levels of newest bit 1 are the ML level of the first four bits less
-    the prediction part tap by tap, and the others are their negatives.
+    The levels of newest bit 1 are twice the ML level of the first four bits
+    less the prediction part tap by tap, and the others are their negatives.
     """
     ml = ml_levels(target)
     q = prediction_taps(target, c1, c2)
     m = np.arange(32)
-    half = ml[8 + (m >> 2)] - sum((2 * ((m >> (5 - j)) & 1) - 1) * q[j - 1] for j in range(1, 6))
+    half = 2 * ml[8 + (m >> 2)] - sum((2 * ((m >> (5 - j)) & 1) - 1) * q[j - 1]
+                                      for j in range(1, 6))
     index = np.arange(64)
     return np.where(index >= 32, half[index & 31], -half[~index & 31])
 
