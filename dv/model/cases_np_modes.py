@@ -79,17 +79,28 @@ def model_error(bench, info, y, gate=None):
 def acquiring_error(bench, stimulus, info, gate):
     """e(k) of every T-sample of a gate, those of the timing acquisition included.
 
-    Until the zero-phase start's load the T-samples sit at the free-running
-    phase, and their e comes from data.path_samples with the decisions of a
-    floating-point detector. The preamble's phase error then gives e a
-    quarter-rate tone, which drives p2 down while the gate acquires.
+    Up to the zero-phase start's last correction the T-samples sit where
+    the free-running NCO and the fit's corrections put them, and their e
+    comes from data.path_samples with the decisions of a floating-point
+    detector. The preamble's phase error then gives e a quarter-rate tone,
+    which drives p2 down while the gate acquires. From the last correction
+    on, the T-samples sit on the channel's T-instants, and e comes from the
+    gate's bit cells.
     """
     cal = bench.calibration(info.target)
     e = data.path_samples(bench, stimulus, info, cal.fe_gain, cal.taps, acquiring=True)["e"]
-    _, extra = data.acquiring_instants(bench, info)
-    load = data.zps_load_sample(bench)
+    fit = data.fit_instants(bench, info)
+    count = len(bench.detected(info))
     settled = model_error(bench, info, model_y(bench, stimulus, info), gate)
-    e[load:] = settled[load - extra:][:len(e) - load]
+
+    # Bit cell of the T-sample at the last correction
+    first = max(info.first_sample_bit - 8, 0)
+    cell = fit.fit_end + fit.shift - (info.first_sample_bit - first)
+    if len(fit.times) != len(e) or not 0 <= cell <= count \
+            or count - cell != len(e) - fit.fit_end:
+        raise ValueError(f"acquiring_error: T-sample {fit.fit_end} of {len(e)} at the last "
+                         f"correction lands on bit cell {cell} of {count}")
+    e[fit.fit_end:] = settled[cell:]
     return e
 
 
@@ -585,23 +596,25 @@ check("np_mode_exact")(check_exact)
 # ---------------------------------------------------------------------------
 # Bit-exact decisions from the captured equalizer output
 # ---------------------------------------------------------------------------
-def exact_taps_case(build_dir, taps):
+def exact_taps_case(build_dir, taps, commit_mode=NP):
     """NP gates with noise, decided bit for bit from their captured y (exact).
 
     The channel noise makes ML and NP decide differently, so the bits show
     the mode, the taps and the quantization, metric widths and tie rules of
-    the detector. A first quiet gate commits the setup. Three noisy gates
+    the detector. A first quiet gate commits the setup with a measure of
+    commit_mode, whose error-free bits the model confirms. Three noisy gates
     64 cycles apart take NP mode and the taps from DEFAULTS, one stream holds
     their bits and one capture of the equalized probe their y, and a quiet
     gate after them lets the capture end. The check after the run decides
     each gate from its captured y with the model and compares every bit.
     """
-    mode = Detector(*taps)
+    mode = Detector(*taps, det_mode=commit_mode)
     bench = data_bench(3.0)
     s = bench.script
     first, commit_model = commit_gate(bench, mode=mode)
     count = 3
     infos, _ = noisy_gates(bench, count, EXACT_NOISE)
+    mode.confirm(bench, [first], [data.gate_bits(bench, first, "prbs15")], modes=[commit_mode])
     post = capture_post(infos[:count], bench)
     s.timeout(infos[-1].fall_cycle + 200000)
     s.axi_ready(60)
@@ -620,11 +633,13 @@ def exact_taps_case(build_dir, taps):
     return finish(bench, build_dir)
 
 
+# Both taps at -2.0 commit in ML mode. Their NP decisions of the quiet EPR4
+# gate change with half an LSB of noise on y, so no error count is certain.
 EXACT_TAPS = {
     "np_exact_mild":           (STREAM_TAPS,),
     "np_exact_ends_low_high":  ((npml.TAP_MIN, npml.TAP_MAX),),
     "np_exact_ends_high_low":  ((npml.TAP_MAX, npml.TAP_MIN),),
-    "np_exact_ends_low_low":   ((npml.TAP_MIN, npml.TAP_MIN),),
+    "np_exact_ends_low_low":   ((npml.TAP_MIN, npml.TAP_MIN), ML),
     "np_exact_ends_high_high": ((npml.TAP_MAX, npml.TAP_MAX),),
 }
 test_table(exact_taps_case, EXACT_TAPS)
