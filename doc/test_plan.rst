@@ -301,7 +301,9 @@ np_mode_exact                The same with noise, every streamed bit equal to th
                              decisions in the gate's own mode on the gate's captured y
 np_exact_mild,               Noisy NP gates with taps (0.31, -0.19) and with both taps at
 np_exact_ends_*              either end of their range, every streamed bit equal to the
-                             model's decisions on the gate's captured y
+                             model's decisions on the gate's captured y, after a quiet
+                             measure that commits the setup without error (in ML mode with
+                             both taps at -2.0, whose NP bits of a quiet gate are not certain)
 np_taps_ends                 Quiet NP measures with taps at the ends of their range, exact
                              counters, mode and taps in the record
 np_gate_drop                 NP gates that end with 1 to 7 samples in the last block and at
