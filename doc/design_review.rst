@@ -586,6 +586,18 @@ target that runs each.
      - unit bench
      - passes in both simulators
      - ``make test-unit T=timing_residual_sweep``
+   * - timing_fit_phase
+     - unit bench
+     - passes in both simulators
+     - ``make test-unit T=timing_fit_phase``
+   * - timing_fit_span
+     - unit bench
+     - passes in both simulators
+     - ``make test-unit T=timing_fit_span``
+   * - timing_fit_windows
+     - unit bench
+     - passes in both simulators
+     - ``make test-unit T=timing_fit_windows``
    * - detector_stream
      - unit bench
      - passes in both simulators
