@@ -350,23 +350,39 @@ module wgx_eq_pred
   // Stage 4: tap accumulators
   // -------------------------------------------------------------------------
   // A load wins over a step to the same set in its cycle, and steps aimed at
-  // the set before that load are dropped after it.
-  logic                         apply;
-  next_t [ORDER-1:0]            acc_sum;
-  acc_t  [      1:0][ORDER-1:0] acc_nxt;
+  // the set before that load are dropped after it. Both sets are summed and
+  // the step's set picks the result, so the set select stays out of the
+  // adder's path.
+  logic                   apply;
+  next_t [1:0][ORDER-1:0] acc_sum;
+  acc_t  [1:0][ORDER-1:0] acc_nxt;
 
   assign apply = step_valid_r && (step_gen_r == gen_r[step_set_r]) &&
                  !(i_first && i_load && (load_set == step_set_r));
 
+  for (genvar s = 0; s < 2; s++) begin : g_set
+    for (genvar i = 0; i < ORDER; i++) begin : g_tap
+      wgx_add_fast #(
+          .WIDTH(NEXT_W)
+      ) u_acc_sum (
+          .i_a    (NEXT_W'(acc_r[s][i])),
+          .i_b    (NEXT_W'(step_r[i])),
+          .i_carry(1'b0),
+          .o_sum  (acc_sum[s][i])
+      );
+    end
+  end
+
   always_comb begin
     acc_nxt = acc_r;
-    for (int i = 0; i < ORDER; i++) begin
-      acc_sum[i] = NEXT_W'(acc_r[step_set_r][i]) + NEXT_W'(step_r[i]);
-      if (apply) begin
-        if (acc_sum[i][NEXT_W-1:ACC_W-1] == '0 || acc_sum[i][NEXT_W-1:ACC_W-1] == '1) begin
-          acc_nxt[step_set_r][i] = acc_sum[i][ACC_W-1:0];
-        end else begin
-          acc_nxt[step_set_r][i] = acc_sum[i][NEXT_W-1] ? ACC_MIN : ACC_MAX;
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < ORDER; i++) begin
+        if (apply && step_set_r == 1'(s)) begin
+          if (acc_sum[s][i][NEXT_W-1:ACC_W-1] == '0 || acc_sum[s][i][NEXT_W-1:ACC_W-1] == '1) begin
+            acc_nxt[s][i] = acc_sum[s][i][ACC_W-1:0];
+          end else begin
+            acc_nxt[s][i] = acc_sum[s][i][NEXT_W-1] ? ACC_MIN : ACC_MAX;
+          end
         end
       end
     end
