@@ -406,7 +406,10 @@ source, see the fields of the gate whose first block left the detector last,
 with the committed setup, and copy what they need when the block marked
 first reaches them. A commit can only follow the
 previous one by a gate of at least 4,096 bits plus 64 cycles, so a copy
-always finds the committed setup of its gate.
+finds the committed setup of its gate, except in a gate that, with the gap
+after it, is shorter than the path to the detector output and is followed
+by a gate that commits. The units behind the detector take that gate's
+setup from the new commit.
 
 A gate with no measure or average command has the measure and average flags
 clear. Its samples still pass through the sample path, and nothing is counted.
