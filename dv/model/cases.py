@@ -1033,4 +1033,5 @@ import cases_cover  # noqa: E402,F401
 import cases_spec  # noqa: E402,F401
 import cases_np  # noqa: E402,F401
 import cases_np_modes  # noqa: E402,F401
+import cases_np_noise  # noqa: E402,F401
 import cases_fit  # noqa: E402,F401
