@@ -311,16 +311,19 @@ module wgx_stats
   // eps comes PRED_LATENCY cycles after the error block, one stage behind
   // stage 1, so the counted lanes of stage 1 wait one cycle for it. Its
   // three stages then end beside stage 5.
-  logic [ LANES-1:0]                          pred_mask_r;
-  logic                                       pred_valid_r;
-  logic [ LANES-1:0][  PSQ_W-1:0]             pred_sq_r;
-  logic [       1:0][ PSUM_W-1:0]             pred_half_r;
-  logic [PSUM_W-1:0]                          pred_total_r;
-  logic [       1:0][ PSUM_W-1:0]             pred_half_nxt;
-  logic [       1:0][ PSUM_W-1:0]             pred_half_sum;
-  logic [       1:0][ PSUM_W-1:0]             pred_half_carry;
-  logic [       1:0][LANES/2-1:0][PSUM_W-1:0] pred_rows;
-  logic [PSUM_W-1:0]                          pred_total_nxt;
+  logic [ LANES-1:0]                         pred_mask_r;
+  logic                                      pred_valid_r;
+  logic [ LANES-1:0][PSUM_W-1:0]             pred_sum_r;
+  logic [ LANES-1:0][PSUM_W-1:0]             pred_carry_r;
+  logic [       1:0][PSUM_W-1:0]             pred_half_r;
+  logic [PSUM_W-1:0]                         pred_total_r;
+  logic [ LANES-1:0][PSUM_W-1:0]             pred_sum_nxt;
+  logic [ LANES-1:0][PSUM_W-1:0]             pred_carry_nxt;
+  logic [       1:0][PSUM_W-1:0]             pred_half_nxt;
+  logic [       1:0][PSUM_W-1:0]             pred_half_sum;
+  logic [       1:0][PSUM_W-1:0]             pred_half_carry;
+  logic [       1:0][ LANES-1:0][PSUM_W-1:0] pred_rows;
+  logic [PSUM_W-1:0]                         pred_total_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -332,15 +335,41 @@ module wgx_stats
     end
   end
 
+  // Squares of the counted lanes
+  // The port budget of eps leaves too little of the cycle for a multiply and
+  // its carry-propagate add, so each square is registered in carry-save form
+  // and the add joins the half sums of the next stage. The pair is PSUM_W
+  // wide, because a narrower pair would wrap before the half sum.
+  for (genvar j = 0; j < LANES; j++) begin : g_pred_square
+    eps_t eps_in;
+
+    assign eps_in = pred_mask_r[j] ? i_eps.eps[j] : '0;
+
+    wgx_booth_mul #(
+        .A_W     (EPS_W),
+        .B_W     (EPS_W),
+        .P_W     (PSUM_W),
+        .B_SIGNED(1'b1)
+    ) u_mul (
+        .i_a     (eps_in),
+        .i_b     (i_eps.eps[j]),
+        .i_addend('0),
+        .o_sum   (pred_sum_nxt[j]),
+        .o_carry (pred_carry_nxt[j])
+    );
+  end
+
+  // Half sums
   // The wide sums use the prefix adder, as plain adds of this width miss
   // the period.
   for (genvar h = 0; h < 2; h++) begin : g_pred_half
     for (genvar j = 0; j < LANES / 2; j++) begin : g_row
-      assign pred_rows[h][j] = PSUM_W'(pred_sq_r[LANES/2*h+j]);
+      assign pred_rows[h][2*j]   = pred_sum_r[LANES/2*h+j];
+      assign pred_rows[h][2*j+1] = pred_carry_r[LANES/2*h+j];
     end
 
     wgx_csa_tree #(
-        .ROWS (LANES / 2),
+        .ROWS (LANES),
         .WIDTH(PSUM_W)
     ) u_tree (
         .i_rows (pred_rows[h]),
@@ -371,13 +400,13 @@ module wgx_stats
   // reach the counter after it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pred_sq_r    <= '0;
+      pred_sum_r   <= '0;
+      pred_carry_r <= '0;
       pred_half_r  <= '0;
       pred_total_r <= '0;
     end else begin
-      for (int j = 0; j < LANES; j++) begin
-        pred_sq_r[j] <= pred_mask_r[j] ? PSQ_W'(i_eps.eps[j] * i_eps.eps[j]) : '0;
-      end
+      pred_sum_r   <= pred_sum_nxt;
+      pred_carry_r <= pred_carry_nxt;
       pred_half_r  <= pred_half_nxt;
       pred_total_r <= pred_total_nxt;
     end

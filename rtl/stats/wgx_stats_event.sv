@@ -15,8 +15,68 @@ module wgx_stats_event
   // -------------------------------------------------------------------------
   // Stage 2: counts, squares and event chains
   // -------------------------------------------------------------------------
-  p2_t p2_nxt;
-  p2_t p2_r;
+  p2_t                        p2_nxt;
+  p2_t                        p2_r;
+  logic [LANES-1:0][SQ_W-1:0] energy_sq;
+  logic [LANES-1:0][SQ_W-1:0] mse_sq;
+
+  // Squares of the checked lanes
+  // An unchecked lane multiplies by zero, so its square is zero.
+  for (genvar j = 0; j < LANES; j++) begin : g_square
+    yhat_t            energy_in;
+    err_t             mse_in;
+    logic  [SQ_W-1:0] energy_sum;
+    logic  [SQ_W-1:0] energy_carry;
+    logic  [SQ_W-1:0] mse_sum;
+    logic  [SQ_W-1:0] mse_carry;
+
+    assign energy_in = i_stage.checked[j] ? i_stage.yhat[j] : '0;
+    assign mse_in    = i_stage.checked[j] ? i_stage.err[j] : '0;
+
+    wgx_booth_mul #(
+        .A_W     (YHAT_W),
+        .B_W     (YHAT_W),
+        .P_W     (SQ_W),
+        .B_SIGNED(1'b1)
+    ) u_energy_mul (
+        .i_a     (energy_in),
+        .i_b     (i_stage.yhat[j]),
+        .i_addend('0),
+        .o_sum   (energy_sum),
+        .o_carry (energy_carry)
+    );
+
+    wgx_add_fast #(
+        .WIDTH(SQ_W)
+    ) u_energy_add (
+        .i_a    (energy_sum),
+        .i_b    (energy_carry),
+        .i_carry(1'b0),
+        .o_sum  (energy_sq[j])
+    );
+
+    wgx_booth_mul #(
+        .A_W     (ERR_W),
+        .B_W     (ERR_W),
+        .P_W     (SQ_W),
+        .B_SIGNED(1'b1)
+    ) u_mse_mul (
+        .i_a     (mse_in),
+        .i_b     (i_stage.err[j]),
+        .i_addend('0),
+        .o_sum   (mse_sum),
+        .o_carry (mse_carry)
+    );
+
+    wgx_add_fast #(
+        .WIDTH(SQ_W)
+    ) u_mse_add (
+        .i_a    (mse_sum),
+        .i_b    (mse_carry),
+        .i_carry(1'b0),
+        .o_sum  (mse_sq[j])
+    );
+  end
 
   always_comb begin
     logic [  LANES-1:0] stream;
@@ -51,11 +111,9 @@ module wgx_stats_event
       p2_nxt.bits    = p2_nxt.bits + COUNT_W'(i_stage.data[j]);
       p2_nxt.checked = p2_nxt.checked + COUNT_W'(i_stage.checked[j]);
       p2_nxt.errors  = p2_nxt.errors + COUNT_W'(i_stage.error[j]);
-      if (i_stage.checked[j]) begin
-        p2_nxt.energy[j] = SQ_W'(i_stage.yhat[j] * i_stage.yhat[j]);
-        p2_nxt.mse[j]    = SQ_W'(i_stage.err[j] * i_stage.err[j]);
-      end
     end
+    p2_nxt.energy = energy_sq;
+    p2_nxt.mse    = mse_sq;
 
     // checked lanes form one run, taken here from lane 0
     offset = COUNT_W'(LANES);
