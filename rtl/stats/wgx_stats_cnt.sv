@@ -41,6 +41,8 @@ module wgx_stats_cnt
   count_t             counted;
   count_t             restarted;
   count_t             count_nxt;
+  logic   [   LO-1:0] inc_lo;
+  logic   [     LO:0] counted_lo;
 
   // -------------------------------------------------------------------------
   // One step from a base value
@@ -48,10 +50,8 @@ module wgx_stats_cnt
   // The high part only moves by one, so its incremented and decremented
   // values are formed beside the low add and chosen by the carry.
   function automatic count_t advance(logic [WIDTH-1:0] base, logic saturated_in,
-                                     logic [INC_W-1:0] inc);
-    logic   [      LO-1:0] inc_lo;
+                                     logic [INC_W-1:0] inc, logic [LO:0] lo_sum);
     logic                  inc_neg;
-    logic   [        LO:0] lo_sum;
     logic                  carry;
     logic   [    HI_W-1:0] hi;
     logic   [    HI_W-1:0] hi_up;
@@ -62,17 +62,14 @@ module wgx_stats_cnt
 
     inc_hi = '0;
     if (SIGNED) begin
-      inc_lo  = LO'($signed(inc));
       inc_neg = inc[INC_W-1];
     end else begin
-      inc_lo  = LO'(inc);
       inc_neg = 1'b0;
       if (WIDE_INC) begin
         inc_hi = INC_HI_W'(inc >> LO);
       end
     end
 
-    lo_sum           = {1'b0, base[LO-1:0]} + {1'b0, inc_lo};
     carry            = lo_sum[LO];
     hi               = base[WIDTH-1:LO];
     hi_up            = hi + HI_W'(1);
@@ -118,13 +115,31 @@ module wgx_stats_cnt
   endfunction
 
   // -------------------------------------------------------------------------
+  // Low add
+  // -------------------------------------------------------------------------
+  if (SIGNED) begin : g_signed_inc
+    assign inc_lo = LO'($signed(i_inc));
+  end else begin : g_unsigned_inc
+    assign inc_lo = LO'(i_inc);
+  end
+
+  wgx_add_fast #(
+      .WIDTH(LO + 1)
+  ) u_lo_add (
+      .i_a    ({1'b0, value_r[LO-1:0]}),
+      .i_b    ({1'b0, inc_lo}),
+      .i_carry(1'b0),
+      .o_sum  (counted_lo)
+  );
+
+  // -------------------------------------------------------------------------
   // Next value
   // -------------------------------------------------------------------------
   // The step from zero is formed beside the step from the register, and the
   // clear picks between them at the end. i_clear has a wide fan-out and
   // i_hold arrives late, so neither sits in front of the adders.
-  assign counted   = advance(value_r, saturated_r, i_inc);
-  assign restarted = advance('0, 1'b0, i_inc);
+  assign counted   = advance(value_r, saturated_r, i_inc, counted_lo);
+  assign restarted = advance('0, 1'b0, i_inc, {1'b0, inc_lo});
 
   always_comb begin
     count_nxt = i_clear ? restarted : counted;
