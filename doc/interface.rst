@@ -394,22 +394,34 @@ detector copy the fields they need when the block marked first of that gate
 reaches them.
 
 A gate and the gap after it can be shorter than the path from the front end
-to the detector output, so the context of the next gate can be presented
-before the first block of a gate leaves the detector. The dispatcher
-therefore keeps the command fields of each gate (the measure, average and
+to the detector output, so the context of the next gate, and the setup it
+commits, can be presented before the first block of a gate leaves the
+detector. The dispatcher therefore keeps part of each gate's context from the
+first sample of the gate at the front end until its first block leaves the
+detector. That part holds the command fields (the measure, average and
 cmd_first flags, engine ownership, pattern, target, eq_adapt, det_mode and
-bits limit) from the first sample of the gate at the front end until its
-first block leaves the detector. It holds up to eight gates, which covers
-gates that rise at least 40 cycles apart. The sync unit, checker,
-statistics, averager and stream unit, and the histogram unit on the error
-source, see the fields of the gate whose first block left the detector last,
-with the committed setup, and copy what they need when the block marked
-first reaches them. A commit can only follow the
-previous one by a gate of at least 4,096 bits plus 64 cycles, so a copy
-finds the committed setup of its gate, except in a gate that, with the gap
-after it, is shorter than the path to the detector output and is followed
-by a gate that commits. The units behind the detector take that gate's
-setup from the new commit.
+bits limit) and the setup fields that the units behind the detector read. Up
+to eight gates are held, which covers gates that rise at least 40 cycles
+apart. The sync unit, checker, statistics, averager, stream unit and capture
+unit, and the histogram unit on the error source, see the kept fields of the
+gate whose first block left the detector last, and copy what they need when
+the block marked first reaches them. Every unit behind the detector thus
+works with the setup that was committed when its gate rose, whatever the
+gates after it commit.
+
+The setup fields kept with each gate are listed below with the units that
+read them. The other setup fields are read only in front of the detector and
+by the dispatcher.
+
+============ =================================================================
+Unit         Setup fields kept with the gate
+============ =================================================================
+Sync unit    sync_mark, sync_tolerance, sync_start, sync_length
+Checker      verify_len, slip_window, slip_threshold, lock_fail_bits, user_len
+Statistics   event_gap
+Capture      event_gap
+Averager     nco_step, user_len, sync_fail, no_progress
+============ =================================================================
 
 A gate with no measure or average command has the measure and average flags
 clear. Its samples still pass through the sample path, and nothing is counted.
