@@ -394,6 +394,42 @@ package wgx_pkg;
     setup_t                      setup;
   } gate_ctx_t;
 
+  // Gate record held from the front end to the detector output
+  typedef struct packed {
+    logic                        measure;
+    logic                        average;
+    eng_gate_t [CMD_ENGINES-1:0] engine;
+    logic                        cmd_first;
+    pattern_e                    pattern;
+    target_e                     target_sel;
+    logic                        eq_adapt;
+    det_mode_e                   det_mode;
+    tgt_t [TGT_TAPS-1:0]         target;
+    logic [CNT_W-1:0]            bits_limit;
+  } gate_cmd_t;
+
+  // Setup fields read behind the detector
+  typedef struct packed {
+    logic [STEP_W-1:0]     nco_step;
+    logic [SYNC_W-1:0]     sync_mark;
+    logic [4:0]            sync_tolerance;
+    logic [15:0]           sync_start;
+    logic [15:0]           sync_length;
+    logic [15:0]           verify_len;
+    logic [15:0]           slip_window;
+    logic [15:0]           slip_threshold;
+    logic [7:0]            sync_fail_gates;
+    logic [7:0]            no_progress_gates;
+    logic [31:0]           lock_fail_bits;
+    logic [USER_LEN_W-1:0] user_len;
+    logic [4:0]            event_gap;
+  } det_setup_t;
+
+  typedef struct packed {
+    gate_cmd_t  cmd;
+    det_setup_t setup;
+  } gate_record_t;
+
   // -------------------------------------------------------------------------
   // Statistics counters
   // -------------------------------------------------------------------------

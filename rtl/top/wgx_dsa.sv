@@ -382,7 +382,7 @@ module wgx_dsa
   wgx_capture u_capture (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
-      .i_ctx         (ctx),
+      .i_ctx         (det_ctx),
       .i_sample_valid(i_sample_valid),
       .i_sample      (i_sample),
       .i_read_gate   (i_read_gate),
