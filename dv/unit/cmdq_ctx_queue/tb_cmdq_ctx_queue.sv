@@ -42,9 +42,30 @@ module tb;
     return gate_ctx_t'(raw);
   endfunction
 
-  function automatic gate_ctx_t command_part(gate_ctx_t value);
-    value.setup = '0;
-    return value;
+  // Command fields and the setup read behind the detector, kept per gate
+  function automatic gate_ctx_t gate_part(gate_ctx_t value);
+    gate_ctx_t part;
+    part                         = value;
+    part.setup                   = '0;
+    part.setup.nco_step          = value.setup.nco_step;
+    part.setup.sync_mark         = value.setup.sync_mark;
+    part.setup.sync_tolerance    = value.setup.sync_tolerance;
+    part.setup.sync_start        = value.setup.sync_start;
+    part.setup.sync_length       = value.setup.sync_length;
+    part.setup.verify_len        = value.setup.verify_len;
+    part.setup.slip_window       = value.setup.slip_window;
+    part.setup.slip_threshold    = value.setup.slip_threshold;
+    part.setup.sync_fail_gates   = value.setup.sync_fail_gates;
+    part.setup.no_progress_gates = value.setup.no_progress_gates;
+    part.setup.lock_fail_bits    = value.setup.lock_fail_bits;
+    part.setup.user_len          = value.setup.user_len;
+    part.setup.event_gap         = value.setup.event_gap;
+    return part;
+  endfunction
+
+  // Setup that no unit behind the detector reads
+  function automatic setup_t live_part(gate_ctx_t value);
+    return value.setup ^ gate_part(value).setup;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -52,15 +73,17 @@ module tb;
   // -------------------------------------------------------------------------
   // Every start is followed by its first block at the detector output
   // PATH_CYCLES to PATH_CYCLES + JITTER cycles later, with other blocks in
-  // between. The dispatcher context changes in every cycle, so only the
-  // values taken at the start can match, and the output must hold them
-  // until the next first block.
+  // between. The dispatcher context, setup included, changes in every cycle,
+  // so only the values taken at the start can match, and the output must
+  // hold them until the next first block. A gate whose successor starts
+  // before its first block arrives is the short gate ahead of a new commit.
   gate_ctx_t expected        [$];
   int        due             [$];
   gate_ctx_t current;
   int        gate = -1;
   int        started = 0;
   int        released = 0;
+  int        overtaken = 0;
   int        next_start = 20;
   logic      tag = 1'b0;
 
@@ -72,15 +95,22 @@ module tb;
         started <= started + 1;
       end
       if (det_hdr.valid && det_hdr.first) begin
+        if (expected.size() > 1 + int'(start) && gate_part(
+                expected[0]
+            ).setup != gate_part(
+                ctx
+            ).setup) begin
+          overtaken <= overtaken + 1;
+        end
         current = expected.pop_front();
         gate    = gate + 1;
         released <= released + 1;
       end
-      if (gate >= 0 && command_part(det_ctx) != command_part(current)) begin
-        fail($sformatf("gate %0d: context %h", gate, command_part(det_ctx)));
+      if (gate >= 0 && gate_part(det_ctx) != gate_part(current)) begin
+        fail($sformatf("gate %0d: context %h", gate, gate_part(det_ctx)));
       end
-      if (det_ctx.setup != ctx.setup) begin
-        fail("setup not passed through");
+      if (live_part(det_ctx) != live_part(ctx)) begin
+        fail("unread setup not passed through");
       end
     end
   end
@@ -117,7 +147,10 @@ module tb;
     if (expected.size() != 0) begin
       fail("contexts left in the queue");
     end
-    $display("%0d gates, %0d released", started, released);
+    if (overtaken < GATES / 10) begin
+      fail($sformatf("only %0d gates released after the next start", overtaken));
+    end
+    $display("%0d gates, %0d released, %0d after the next start", started, released, overtaken);
     finish_test();
   end
 
