@@ -1034,3 +1034,4 @@ import cases_spec  # noqa: E402,F401
 import cases_np  # noqa: E402,F401
 import cases_np_modes  # noqa: E402,F401
 import cases_fit  # noqa: E402,F401
+import cases_ctx  # noqa: E402,F401
