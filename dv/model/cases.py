@@ -1035,3 +1035,4 @@ import cases_np  # noqa: E402,F401
 import cases_np_modes  # noqa: E402,F401
 import cases_np_noise  # noqa: E402,F401
 import cases_fit  # noqa: E402,F401
+import cases_ctx  # noqa: E402,F401
