@@ -90,7 +90,8 @@ wait_index only when it is sampled after the command is armed and before the
 cycle in which the gate is first sampled high.
 
 The context queue (wgx_cmd_ctx_queue, eight entries) takes the command fields
-of the context with the front end's start pulse, the pulse at which the
+of the context, and the setup fields that the units behind the detector read,
+with the front end's start pulse, the pulse at which the
 timing unit copies the context, and releases them when the first block of the
 gate leaves the detector. Its output carries the new fields in that cycle
 already, because the sync unit copies its context there. The statistics,
