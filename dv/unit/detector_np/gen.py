@@ -10,97 +10,60 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "detector_stream"))
 import det_model as model
+from det_stream import (CUSTOM, EPR4, FULL_RATE, LATENCY, PR4, Stream, bits_for, channel,
+                        random_target, write)
 
-LATENCY = 256
-GAP = 64
-FULL_RATE = 7.52
 SEED = 20261221
 ML, NP = 0, 1
 TAP_LOW, TAP_HIGH = -256, 255
 
-PR4 = (64, 0, -64, 0)
-EPR4 = (64, 64, -64, -64)
-CUSTOM = (48, 40, -24, -16)
 CORNERS = ((TAP_LOW, TAP_LOW), (TAP_HIGH, TAP_HIGH), (TAP_LOW, TAP_HIGH), (TAP_HIGH, TAP_LOW))
 
 
-class Stream:
-    """Cycle-by-cycle input, context, taps and reset, with the gates sent."""
+class NpStream(Stream):
+    """Stream with a detector mode and predictor taps in every cycle."""
+
+    STIM_DIGITS = 37
 
     def __init__(self, rng):
-        self.rng = rng
-        self.cycles = []
-        self.gates = []
-        self.tag = 0
-        self.target = EPR4
         self.mode = ML
         self.taps = (0, 0)
-        self.idle(8)
+        self.tap_walk = None
+        super().__init__(rng)
 
     def random_taps(self):
         return tuple(int(v) for v in self.rng.integers(TAP_LOW, TAP_HIGH + 1, 2))
 
-    def push(self, rst_n, block):
-        self.cycles.append({"rst_n": rst_n, "target": self.target, "mode": self.mode,
-                            "taps": self.taps, "block": block})
+    def context(self):
+        return {"target": self.target, "mode": self.mode, "taps": self.taps}
 
-    def idle(self, count, reset=False):
-        for _ in range(count):
-            self.push(0 if reset else 1, None)
+    def new_gate(self, y, target):
+        return {"y": y, "target": target, "mode": self.mode, "blocks": []}
 
-    def gate(self, y, target, mode, taps, rate=FULL_RATE, gap=GAP, ctx_early=True,
-             tap_walk=None, reset_after=None):
-        """Send one gate as blocks of eight.
+    def walk(self, when, sent):
+        if self.tap_walk == when and sent > 0:
+            self.taps = self.random_taps()
 
-        taps is the tap pair in force from the gate's start; tap_walk "cycle"
-        draws new taps in every cycle and "block" in every cycle with a block.
-        With ctx_early clear, target and mode move on right after the first
-        block.
+    def move_context(self, ended):
+        super().move_context(ended)
+        if ended:
+            self.mode = int(self.rng.integers(0, 2))
+            self.taps = self.random_taps()
+        else:
+            self.mode = 1 - self.mode
+
+    def gate(self, y, target, mode, taps, tap_walk=None, **options):
+        """Send one gate with the tap pair in force from its start.
+
+        tap_walk "cycle" draws new taps in every cycle and "block" in every
+        cycle with a block. With ctx_early clear, target and mode move on
+        right after the first block.
         """
-        y = np.asarray(y, dtype=np.int64)
-        total = len(y)
-        full = total // 8
-        blocks = [(8 * j, 8) for j in range(full)] + [(8 * full, total - 8 * full)]
-        self.target = target
         self.mode = mode
         self.taps = taps
-        gate = {"y": y, "target": target, "mode": mode, "blocks": []}
-        acc = self.rng.uniform(0.0, 8.0)
-        sent = 0
-        while sent < len(blocks):
-            if reset_after is not None and sent == reset_after:
-                break
-            if tap_walk == "cycle" and sent > 0:
-                self.taps = self.random_taps()
-            acc += rate
-            if acc < 8.0:
-                self.push(1, None)
-                continue
-            acc -= 8.0
-            if tap_walk == "block" and sent > 0:
-                self.taps = self.random_taps()
-            first_sample, count = blocks[sent]
-            index = len(self.cycles)
-            self.push(1, {"first": sent == 0, "last": sent == len(blocks) - 1, "tag": self.tag,
-                          "count": count, "lanes": y[first_sample:first_sample + count]})
-            gate["blocks"].append((index, first_sample, count))
-            if sent == 0 and not ctx_early:
-                self.target = tuple(int(v) for v in self.rng.integers(-200, 200, 4))
-                self.mode = 1 - mode
-            sent += 1
-        self.gates.append(gate)
-        self.tag ^= 1
-        if reset_after is not None:
-            self.idle(int(self.rng.integers(0, 5)))
-            self.idle(3, reset=True)
-            return
-        # Move context and taps on to values the detector must not use.
-        late = int(self.rng.integers(1, max(2, gap)))
-        self.idle(late)
-        self.target = tuple(int(v) for v in self.rng.integers(-200, 200, 4))
-        self.mode = int(self.rng.integers(0, 2))
-        self.taps = self.random_taps()
-        self.idle(gap - late)
+        self.tap_walk = tap_walk
+        super().gate(y, target, **options)
+        self.tap_walk = None
 
     def window_taps(self, gate):
         """Taps of each window: those of the cycle of its start block."""
@@ -117,37 +80,16 @@ class Stream:
         return {k: self.cycles[index]["taps"] for k, index in starts.items()}
 
     def decide(self, gate):
-        received = sum(c for _, _, c in gate["blocks"])
-        y = gate["y"][:received]
         if gate["mode"] == ML:
-            return model.detect_gate(y, gate["target"])
-        return model.detect_gate_np(y, gate["target"], self.window_taps(gate))
+            return super().decide(gate)
+        received = sum(c for _, _, c in gate["blocks"])
+        return model.detect_gate_np(gate["y"][:received], gate["target"], self.window_taps(gate))
 
-    def expected(self):
-        count = len(self.cycles) + LATENCY + 8
-        resets = np.array([c["rst_n"] == 0 for c in self.cycles] + [False] * (LATENCY + 8))
-        before = np.concatenate([[0], np.cumsum(resets)])
-        out = [None] * count
-        for gate in self.gates:
-            decided = self.decide(gate)
-            for index, first_sample, samples in gate["blocks"]:
-                block = self.cycles[index]["block"]
-                leave = index + LATENCY
-                if before[leave] - before[index + 1] != 0:
-                    continue
-                bits = 0
-                for lane in range(samples):
-                    bits |= int(decided[first_sample + lane]) << lane
-                out[leave] = (block, bits)
-        return out
-
-
-def bits_for(count, rng):
-    return rng.integers(0, 2, count)
-
-
-def channel(bits, target, sigma, rng):
-    return model.equalized(bits, target, sigma, rng)[1]
+    def context_word(self, cycle):
+        word = (cycle["rst_n"] << 1) | cycle["mode"]
+        for tap in cycle["taps"]:
+            word = (word << 9) | (int(tap) & 0x1FF)
+        return word
 
 
 def colored(bits, target, sigma, rng):
@@ -172,7 +114,7 @@ def check_zero_taps(y, target):
 
 
 def build(rng):
-    stream = Stream(rng)
+    stream = NpStream(rng)
 
     # Noiseless NP gates, and the same at taps at both ends of the range,
     # where the whitened samples clip
@@ -222,12 +164,7 @@ def build(rng):
     # ML and NP gates alternating at full rate, 64 cycles apart, with the
     # context moving on after the first block and taps moving per block
     for index in range(12):
-        choice = int(rng.integers(0, 3))
-        if choice == 2:
-            target = tuple(int(v) for v in rng.integers(-96, 97, 4))
-            target = (int(rng.integers(40, 120)),) + target[1:]
-        else:
-            target = (PR4, EPR4)[choice]
+        target = random_target(rng)
         sigma = float(rng.choice([0.0, 16.0, 22.0, 28.0]))
         bits = bits_for(int(rng.integers(4097, 4161)), rng)
         mode = (ML, NP)[index % 2]
@@ -243,53 +180,13 @@ def build(rng):
     return stream
 
 
-def pack(stream):
-    stim = []
-    for cycle in stream.cycles:
-        word = (cycle["rst_n"] << 1) | cycle["mode"]
-        for tap in cycle["taps"]:
-            word = (word << 9) | (int(tap) & 0x1FF)
-        for tap in cycle["target"]:
-            word = (word << 10) | (int(tap) & 0x3FF)
-        block = cycle["block"]
-        hdr = 0
-        lanes = [0] * 8
-        if block is not None:
-            hdr = (1 << 7) | (int(block["first"]) << 6) | (int(block["last"]) << 5) \
-                | (block["tag"] << 4) | block["count"]
-            for lane, value in enumerate(block["lanes"]):
-                lanes[lane] = int(value) & 0x3FF
-        word = (word << 8) | hdr
-        for lane in range(7, -1, -1):
-            word = (word << 10) | lanes[lane]
-        stim.append(word)
-    expect = []
-    for entry in stream.expected()[:len(stim)]:
-        if entry is None:
-            expect.append(0)
-            continue
-        block, bits = entry
-        hdr = (1 << 7) | (int(block["first"]) << 6) | (int(block["last"]) << 5) \
-            | (block["tag"] << 4) | block["count"]
-        expect.append((hdr << 8) | bits)
-    return stim, expect
-
-
 def main():
     build_dir = sys.argv[1] if len(sys.argv) > 1 else "."
-    os.makedirs(build_dir, exist_ok=True)
     rng = np.random.default_rng(SEED)
     stream = build(rng)
-    stim, expect = pack(stream)
-    with open(os.path.join(build_dir, "stim.hex"), "w") as handle:
-        handle.writelines(f"{word:037x}\n" for word in stim)
-    with open(os.path.join(build_dir, "expect.hex"), "w") as handle:
-        handle.writelines(f"{word:04x}\n" for word in expect)
-    with open(os.path.join(build_dir, "cycles.hex"), "w") as handle:
-        handle.write(f"{len(stim):08x}\n")
-    blocks = sum(1 for word in expect if word >> 15)
+    cycles, blocks = write(build_dir, stream)
     modes = sum(1 for gate in stream.gates if gate["mode"] == NP)
-    print(f"gen: {len(stim)} cycles, {len(stream.gates)} gates ({modes} NP), {blocks} output blocks")
+    print(f"gen: {cycles} cycles, {len(stream.gates)} gates ({modes} NP), {blocks} output blocks")
 
 
 if __name__ == "__main__":
