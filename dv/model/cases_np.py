@@ -4,7 +4,6 @@
 
 import json
 import os
-from dataclasses import replace
 
 import numpy as np
 
@@ -14,9 +13,10 @@ import checker
 import npml
 import reference
 import script as scr
-from bench import Bench, RECORD_TIMEOUT
+from bench import Bench
 from cases import check, finish, test
-from cases_path import gate_with_decisions, model_receive
+from cases_path import (fit_first_gate, free_ranges, gate_receiver, measure_model, model_receive,
+                        noise_at_rate, path_registers, play_measures, settle_noise)
 
 RATE = 2.7
 PW50 = 2.5
@@ -81,32 +81,15 @@ def predictor_of(results):
 
 def noise_for_np_ber(config, levels, target_ber=1e-3, bits=100000):
     """ADC noise rms at which the floating-point NPML receiver gives target_ber."""
-    base = replace(config, noise_rms=0.0, seed=config.seed + 100)
-    track = channel.Track(base)
-    cycles = int(bits * base.bit_period / channel.LANES)
-    info = track.gate("prbs31", cycles=cycles)
-    clean = channel.readback(base, track.bits(), track.bit_times(),
-                             track.total_cycles(64) * channel.LANES)
-    unit = channel.unit_noise(base, len(clean))
-    span = slice(info.data_bit, info.data_end_bit)
-    times = track.bit_times()[span] + calibrate.sampling_instant(levels) * base.bit_period
-    written = track.bits()[span]
+    receive = gate_receiver(config, levels, config.seed + 100, bits)
 
     def ber(noise):
-        noisy = channel.distort(base, clean, unit, noise_rms=noise)
-        result = reference.Reference(base, noisy, levels).receive(written, times, phase=0.0)
+        result, written = receive(noise)
         result["e"] = result["y"] - reference.ideal_output(written, levels)
         errors, count = np_ber([(result, levels)], *predictor_of([(result, levels)]))
         return max(errors / count, 1e-7)
 
-    low, high = 1.0, 20.0
-    for _ in range(10):
-        middle = np.sqrt(low * high)
-        if ber(middle) < target_ber:
-            low = middle
-        else:
-            high = middle
-    return np.sqrt(low * high)
+    return noise_at_rate(ber, 1.0, 20.0, 10, target_ber)
 
 
 class NpMedia:
@@ -127,30 +110,16 @@ class NpMedia:
         stimulus, clean = channel.build_stimulus(bench.track)
         unit = channel.unit_noise(bench.config, len(clean))
 
-        def settle(level):
-            stimulus.samples = channel.distort(bench.config, clean, unit, noise_rms=level)
+        def settle():
             results = [model_gate(bench, stimulus, info) for info in self.infos[:settle_gates]]
             errors, bits = np_ber(results, *predictor_of(results))
             return errors / bits
 
-        low, high = 0.8 * noise, 1.25 * noise
-        for _ in range(7):
-            noise = np.sqrt(low * high)
-            if settle(noise) < 1e-3:
-                low = noise
-            else:
-                high = noise
-        self.noise = np.sqrt(low * high)
+        self.noise = settle_noise(bench, stimulus, clean, unit, noise, settle)
         bench.config.noise_rms = self.noise
-        stimulus.samples = channel.distort(bench.config, clean, unit, noise_rms=self.noise)
-        bench.stimulus_override = stimulus
         self.stimulus = stimulus
-
-        first = self.infos[0]
-        span = slice(first.data_bit, first.data_end_bit)
-        self.fe_gain, self.codes, self.fit_snr = calibrate.fit_gate(
-            stimulus.samples, bench.sample_times(first)[span], bench.track.bits()[span],
-            self.levels, bench.delay("epr4"))
+        self.fe_gain, self.codes, self.fit_snr = fit_first_gate(bench, stimulus, self.infos[0],
+                                                                self.levels)
         self.results = [model_gate(bench, stimulus, info) for info in self.infos]
         self.model_taps = predictor_of(self.results[:settle_gates])
         errors = np.concatenate([instance_errors(bench, stimulus, info, self.fe_gain, self.codes)
@@ -160,10 +129,8 @@ class NpMedia:
 
     def registers(self, np_ctrl, tap_codes=None):
         codes = self.tap_codes if tap_codes is None else tap_codes
-        values = {"FE_GAIN": self.fe_gain, "FE_AGC": 0x00C80800,
-                  "NP_TAPS": scr.np_taps_word(*codes), "NP_CTRL": np_ctrl}
-        values.update({f"EQ_TAP{i}": code & 0x3FF for i, code in enumerate(self.codes)})
-        return values
+        return path_registers(self.fe_gain, self.codes, NP_TAPS=scr.np_taps_word(*codes),
+                              NP_CTRL=np_ctrl)
 
     def decisions(self, index, mode):
         result, levels = self.results[index]
@@ -173,23 +140,11 @@ class NpMedia:
 
     def measure_model(self, mode, bits, first_gate):
         """Checker model of a measure from gate first_gate on, and the gate it ends in."""
-        model = checker.Measure(self.bench.setup, "prbs31", "epr4", bits)
-        last = first_gate
-        for index in range(first_gate, len(self.infos)):
-            if model.status is not None:
-                break
-            model.gate(gate_with_decisions(self.bench, self.infos[index],
-                                           self.decisions(index, mode)))
-            last = index
+        model, last = measure_model(self.bench, self.infos, bits,
+                                    lambda index: self.decisions(index, mode), first_gate)
         if model.status is None:
             raise ValueError(f"{mode} measure of {bits} bits needs more gates")
         return model, last
-
-
-def free_ranges(bits):
-    ranges = {name: (0, (1 << 48) - 1) for name in checker.COUNTER_NAMES}
-    ranges.update(CHECKED=(bits, bits), SYNC_MISS=(0, 0), SLIPS=(0, 0))
-    return ranges
 
 
 def gates_for(bits):
@@ -246,19 +201,10 @@ def np_ber_case(build_dir, np_bits, ml_bits=0, ber_check=True):
         measures.append(("ml", ml_bits, ml_model, 0x9A1))
     taps_word = scr.np_taps_word(*media.tap_codes)
 
-    s.timeout(media.infos[-1].fall_cycle + 100000)
-    s.axi_ready(60)
-    bench.start(extra=media.registers(scr.np_ctrl_word(adapt=False)))
-    for mode, bits, _, cookie in measures:
-        bench.push_measure("prbs31", "epr4", bits, cookie=cookie, mode=mode)
-    s.play()
-    s.comment("slips and errors after every gate, for the log")
-    for info in media.infos:
-        s.wait_line(info.fall_cycle + 400)
-        s.live(checker.COUNTER["SLIPS"])
-        s.live(checker.COUNTER["ERRORS"])
-        s.live(scr.PRED_ERR)
-    s.ring(len(measures), media.infos[-1].fall_cycle + RECORD_TIMEOUT)
+    play_measures(bench, media.infos, media.registers(scr.np_ctrl_word(adapt=False)),
+                  [(bits, cookie, mode) for mode, bits, _, cookie in measures],
+                  (checker.COUNTER["SLIPS"], checker.COUNTER["ERRORS"], scr.PRED_ERR),
+                  note="slips and errors after every gate, for the log")
     for mode, bits, model, cookie in measures:
         number = bench.expect_measure(model, cookie, "DONE", ranges=free_ranges(bits), mode=mode,
                                       taps_word=taps_word)
@@ -341,16 +287,8 @@ def np_predictor_case(build_dir, bits, adapt, mu_shift=10):
     codes = (0, 0) if adapt else media.tap_codes
     control = scr.np_ctrl_word(adapt=adapt, mu_shift=mu_shift)
 
-    s.timeout(media.infos[-1].fall_cycle + 100000)
-    s.axi_ready(60)
-    bench.start(extra=media.registers(control, codes))
-    bench.push_measure("prbs31", "epr4", bits, cookie=0x9B0, mode="np")
-    s.play()
-    for info in media.infos:
-        s.wait_line(info.fall_cycle + 400)
-        s.live(scr.PRED_ERR)
-        s.live(checker.COUNTER["MSE"])
-    s.ring(1, media.infos[-1].fall_cycle + RECORD_TIMEOUT)
+    play_measures(bench, media.infos, media.registers(control, codes), [(bits, 0x9B0, "np")],
+                  (scr.PRED_ERR, checker.COUNTER["MSE"]))
     number = bench.expect_measure(model, 0x9B0, "DONE", ranges=free_ranges(bits), mode="np",
                                   taps_word=0 if adapt else scr.np_taps_word(*codes),
                                   taps_mask=0 if adapt else scr.WORD_MASK)

@@ -328,32 +328,126 @@ test_table(snr_case, {
 })
 
 
-def noise_for_ber(config, levels, target_ber=1e-3, bits=100000):
-    """ADC noise rms at which the floating-point receiver gives target_ber."""
-    base = replace(config, noise_rms=0.0, seed=17)
+# ---------------------------------------------------------------------------
+# Media at a bit error rate and a measure over it
+# ---------------------------------------------------------------------------
+
+def noise_at_rate(error_rate, low, high, steps, target_ber=1e-3):
+    """Geometric bisection of the noise rms at which error_rate crosses target_ber."""
+    for _ in range(steps):
+        middle = np.sqrt(low * high)
+        if error_rate(middle) < target_ber:
+            low = middle
+        else:
+            high = middle
+    return np.sqrt(low * high)
+
+
+def gate_receiver(config, levels, seed, bits):
+    """Floating-point receiver of one noise-free gate at a noise rms to choose.
+
+    The function returned gives the receiver's result and the written bits.
+    The receiver samples at the target's sampling instants.
+    """
+    base = replace(config, noise_rms=0.0, seed=seed)
     track = channel.Track(base)
     cycles = int(bits * base.bit_period / channel.LANES)
     info = track.gate("prbs31", cycles=cycles)
-    total = track.total_cycles(64)
-    clean = channel.readback(base, track.bits(), track.bit_times(), total * channel.LANES)
+    clean = channel.readback(base, track.bits(), track.bit_times(),
+                             track.total_cycles(64) * channel.LANES)
     unit = channel.unit_noise(base, len(clean))
     span = slice(info.data_bit, info.data_end_bit)
     times = track.bit_times()[span] + calibrate.sampling_instant(levels) * base.bit_period
     written = track.bits()[span]
 
-    def ber(noise):
+    def receive(noise):
         noisy = channel.distort(base, clean, unit, noise_rms=noise)
-        result = reference.Reference(base, noisy, levels).receive(written, times, phase=0.0)
+        return reference.Reference(base, noisy, levels).receive(written, times, phase=0.0), written
+
+    return receive
+
+
+def noise_for_ber(config, levels, target_ber=1e-3, bits=100000):
+    """ADC noise rms at which the floating-point receiver gives target_ber."""
+    receive = gate_receiver(config, levels, 17, bits)
+
+    def ber(noise):
+        result, _ = receive(noise)
         return max(float(np.mean(result["errors"][64:-64])), 1e-7)
 
-    low, high = 1.0, 20.0
-    for _ in range(10):
-        middle = np.sqrt(low * high)
-        if ber(middle) < target_ber:
-            low = middle
-        else:
-            high = middle
-    return np.sqrt(low * high)
+    return noise_at_rate(ber, 1.0, 20.0, 10, target_ber)
+
+
+def settle_noise(bench, stimulus, clean, unit, noise, error_rate):
+    """Noise near noise at which error_rate() of the media gives 1e-3, put on the media.
+
+    The noise is settled on this very media, where the count is taken.
+    """
+    def rate(level):
+        stimulus.samples = channel.distort(bench.config, clean, unit, noise_rms=level)
+        return error_rate()
+
+    noise = noise_at_rate(rate, 0.8 * noise, 1.25 * noise, 7)
+    stimulus.samples = channel.distort(bench.config, clean, unit, noise_rms=noise)
+    bench.stimulus_override = stimulus
+    return noise
+
+
+def fit_first_gate(bench, stimulus, info, levels):
+    """Front-end gain, equalizer codes and SNR of the least-squares fit on one gate."""
+    span = slice(info.data_bit, info.data_end_bit)
+    return calibrate.fit_gate(stimulus.samples, bench.sample_times(info)[span],
+                              bench.track.bits()[span], levels, bench.delay("epr4"))
+
+
+def measure_model(bench, infos, bits, decisions, first_gate=0):
+    """Checker model of a PRBS31 measure from gate first_gate on, and its last gate.
+
+    decisions(index) gives the model's decided bits of gate index.
+    """
+    model = checker.Measure(bench.setup, "prbs31", "epr4", bits)
+    last = first_gate
+    for index in range(first_gate, len(infos)):
+        if model.status is not None:
+            break
+        model.gate(gate_with_decisions(bench, infos[index], decisions(index)))
+        last = index
+    return model, last
+
+
+def free_ranges(bits):
+    """Counters free but for CHECKED, exactly bits, and no sync miss or slip."""
+    ranges = {name: (0, (1 << 48) - 1) for name in checker.COUNTER_NAMES}
+    ranges.update(CHECKED=(bits, bits), SYNC_MISS=(0, 0), SLIPS=(0, 0))
+    return ranges
+
+
+def path_registers(fe_gain, codes, **extra):
+    values = {"FE_GAIN": fe_gain, "FE_AGC": 0x00C80800, **extra}
+    values.update({f"EQ_TAP{i}": code & 0x3FF for i, code in enumerate(codes)})
+    return values
+
+
+def play_measures(bench, infos, registers, measures, counters, note=None):
+    """Setup, PRBS31 EPR4 measures queued before the first gate, and live counters.
+
+    measures holds (bits, cookie, mode) of each measure. The counters are read
+    after every gate, and the script waits for a record of every measure.
+    """
+    s = bench.script
+    s.timeout(infos[-1].fall_cycle + 100000)
+    s.axi_ready(60)
+    bench.start(extra=registers)
+    for bits, cookie, mode in measures:
+        bench.push_measure("prbs31", "epr4", bits, cookie=cookie, mode=mode)
+    s.play()
+    if note:
+        s.comment(note)
+    for info in infos:
+        s.wait_line(info.fall_cycle + 400)
+        for counter in counters:
+            s.live(counter)
+    s.ring(len(measures), infos[-1].fall_cycle + RECORD_TIMEOUT)
 
 
 def ber_case(build_dir, total_bits, ratio_percent=130):
@@ -374,9 +468,7 @@ def ber_case(build_dir, total_bits, ratio_percent=130):
     stimulus, clean = channel.build_stimulus(bench.track)
     unit = channel.unit_noise(bench.config, len(clean))
 
-    # Settle the noise on this very media, where the count is taken
-    def model_ber(level):
-        stimulus.samples = channel.distort(bench.config, clean, unit, noise_rms=level)
+    def model_ber():
         errors = checked = 0
         for info in infos[:6]:
             result, _ = model_receive(bench, stimulus, info, "epr4", phase=0.0)
@@ -384,46 +476,23 @@ def ber_case(build_dir, total_bits, ratio_percent=130):
             checked += len(result["errors"]) - 64
         return errors / checked
 
-    low, high = 0.8 * noise, 1.25 * noise
-    for _ in range(7):
-        noise = np.sqrt(low * high)
-        if model_ber(noise) < 1e-3:
-            low = noise
-        else:
-            high = noise
-    noise = np.sqrt(low * high)
-    stimulus.samples = channel.distort(bench.config, clean, unit, noise_rms=noise)
-    bench.stimulus_override = stimulus
-    span = slice(infos[0].data_bit, infos[0].data_end_bit)
-    fe_gain, codes, fit_snr = calibrate.fit_gate(
-        stimulus.samples, bench.sample_times(infos[0])[span], bench.track.bits()[span], levels,
-        bench.delay("epr4"))
+    noise = settle_noise(bench, stimulus, clean, unit, noise, model_ber)
+    fe_gain, codes, fit_snr = fit_first_gate(bench, stimulus, infos[0], levels)
 
-    model = checker.Measure(bench.setup, "prbs31", "epr4", total_bits)
     raw_errors = 0
-    for info in infos:
-        if model.status is not None:
-            break
-        result, _ = model_receive(bench, stimulus, info, "epr4", phase=0.0)
-        raw_errors += int(result["errors"].sum())
-        model.gate(gate_with_decisions(bench, info, result["decided"]))
-    ranges = {name: (0, (1 << 48) - 1) for name in checker.COUNTER_NAMES}
-    ranges.update(CHECKED=(total_bits, total_bits), SYNC_MISS=(0, 0), SLIPS=(0, 0))
 
-    values = {"FE_GAIN": fe_gain, "FE_AGC": 0x00C80800}
-    values.update({f"EQ_TAP{i}": code & 0x3FF for i, code in enumerate(codes)})
-    s.timeout(infos[-1].fall_cycle + 100000)
-    s.axi_ready(60)
-    bench.start(extra=values)
-    bench.push_measure("prbs31", "epr4", total_bits, cookie=0x900)
-    s.play()
-    s.comment("slips and errors after every gate, for the log")
-    for info in infos:
-        s.wait_line(info.fall_cycle + 400)
-        s.live(checker.COUNTER["SLIPS"])
-        s.live(checker.COUNTER["ERRORS"])
-    s.ring(1, infos[-1].fall_cycle + RECORD_TIMEOUT)
-    number = bench.expect_measure(model, 0x900, "DONE", ranges=ranges)
+    def decisions(index):
+        nonlocal raw_errors
+        result, _ = model_receive(bench, stimulus, infos[index], "epr4", phase=0.0)
+        raw_errors += int(result["errors"].sum())
+        return result["decided"]
+
+    model, _ = measure_model(bench, infos, total_bits, decisions)
+
+    play_measures(bench, infos, path_registers(fe_gain, codes), [(total_bits, 0x900, "ml")],
+                  (checker.COUNTER["SLIPS"], checker.COUNTER["ERRORS"]),
+                  note="slips and errors after every gate, for the log")
+    number = bench.expect_measure(model, 0x900, "DONE", ranges=free_ranges(total_bits))
     s.ber(number, model.counter("ERRORS"), ratio_percent)
     s.comment("SNR printed for the log; the bound here is the BER")
     s.snr(number, fit_snr, 99.0)
