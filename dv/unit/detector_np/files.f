@@ -1,4 +1,3 @@
 -f rtl/common/common.f
 -f rtl/detector/detector.f
-+incdir+dv/unit
 dv/unit/detector_np/tb_detector_np.sv

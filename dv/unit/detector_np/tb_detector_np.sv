@@ -8,6 +8,6 @@ module tb;
   localparam string TEST_NAME = "detector_np";
   localparam bit NP_FIELDS = 1'b1;
 
-  `include "tb_detector_body.svh"
+  `include "dv/unit/tb_detector_body.svh"
 
 endmodule

@@ -8,6 +8,6 @@ module tb;
   localparam string TEST_NAME = "detector_stream";
   localparam bit NP_FIELDS = 1'b0;
 
-  `include "tb_detector_body.svh"
+  `include "dv/unit/tb_detector_body.svh"
 
 endmodule

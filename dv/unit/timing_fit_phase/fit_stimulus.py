@@ -33,6 +33,21 @@ class FitStream(loop.Stream):
                   start_fraction=fraction, seed=seed)
 
 
+def write_sweep(build, seed, offsets, fractions, data_bits, mode, **options):
+    """Gates at both rate ends for every offset and starting phase, written to build."""
+    build = Path(build)
+    build.mkdir(parents=True, exist_ok=True)
+    rng = loop.np.random.default_rng(seed)
+    stream = FitStream()
+    stream.idle(40)
+    for rate in (1.92, 3.6):
+        for offset in offsets:
+            for fraction in fractions:
+                stream.fit_gate(rng, rate, offset, data_bits, mode, fraction, seed=seed, **options)
+    stream.idle(60)
+    write(build, stream)
+
+
 def equalizer():
     rng = loop.np.random.default_rng(loop.SEED)
     code, _, _ = loop.design_equalizer(rng, loop.SAMPLE_RATE_GSPS / 3.6, loop.TARGETS["epr4"])

@@ -11,15 +11,5 @@ import fit_stimulus as fit  # noqa: E402
 STEPS = 16
 SEED = 41
 
-build = Path(sys.argv[1])
-build.mkdir(parents=True, exist_ok=True)
-rng = fit.loop.np.random.default_rng(SEED)
-stream = fit.FitStream()
-stream.idle(40)
-for rate in (1.92, 3.6):
-    for offset in (-0.002, 0.002):
-        for step in range(STEPS):
-            stream.fit_gate(rng, rate, offset, fit.loop.SWEEP_DATA_BITS, fit.MODE_RESIDUAL,
-                            step / STEPS, seed=SEED)
-stream.idle(60)
-fit.write(build, stream)
+fit.write_sweep(sys.argv[1], SEED, (-0.002, 0.002), [step / STEPS for step in range(STEPS)],
+                fit.loop.SWEEP_DATA_BITS, fit.MODE_RESIDUAL)

@@ -24,25 +24,13 @@
 `define FIT_PHI_VALID dut.u_fit.u_line.usable_r
 `define FIT_PHI (real'(dut.u_fit.u_line.phi_r) + real'(dut.u_fit.u_line.step_r))
 `define FIT_PHI_ONE 65536.0
-`define FIT_SETUP(setup, first, length) \
-  setup.fit_start = 12'(first); \
-  setup.fit_len = 10'(length)
 
 module tb;
   import wgx_pkg::*;
 
-  localparam int MAX_LINES = 400000;
-  localparam int MAX_BITS = 2000000;
-  localparam int MAX_GATES = 256;
   localparam int MAX_WINDOWS = 32;
   localparam int WINDOW_T = 16;
   localparam int FIT_FIRST = 2;
-  localparam int EQ_TAPS_TB = 10;
-  localparam int TED_DELAY = 4;
-  localparam int REACH = 64;
-  localparam int SETTLE_T = 300;
-  localparam int AVERAGE_T = 16;
-  localparam real PHASE_LIMIT = 0.03;
   localparam int SPAN_LIMIT = 10;
   localparam real STEP_CHECK_MIN = 0.1;
   localparam real STEP_CHECK_TOL = 0.02;
@@ -50,77 +38,16 @@ module tb;
   localparam int MODE_SPAN = 2;
   localparam int MODE_WINDOWS = 4;
 
-  // -------------------------------------------------------------------------
-  // Clock, reset and the unit
-  // -------------------------------------------------------------------------
-  logic          clk = 1'b0;
-  logic          rst_n;
-  fvec_t         fe;
-  gate_ctx_t     ctx;
-  yblk_t         ted;
-  tvec_t         tv;
-  timing_probe_t probe;
+  `include "dv/unit/tb_timing_bench.svh"
 
-  always #1.0415 clk = ~clk;
-
-  wgx_timing dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_fe         (fe),
-      .i_ctx        (ctx),
-      .i_ted        (ted),
-      .i_avg_quarter(2'b00),
-      .o_tv         (tv),
-      .o_probe      (probe)
-  );
-
-  // -------------------------------------------------------------------------
-  // Stimulus files
-  // -------------------------------------------------------------------------
-  logic  [83:0] line_mem   [MAX_LINES];
-  logic         bit_mem    [ MAX_BITS];
-  int           lines;
-  int           gate_count;
-  string        build;
-  string        run_dir;
-
-  typedef struct {
-    int first;
-    int last;
-    int mode;
-    longint step;
-    int kp_acq, ki_acq, kp_trk, ki_trk, acq_len;
-    int fit_start, fit_len;
-    real period;
-    real start_phase;
-    int bit_offset;
-    int nbits;
-    real rate;
-    real freq_offset;
-    real start_fraction;
-    int first_block;
-    int last_block;
-    int seed;
-    int taps[EQ_TAPS_TB];
-    int target[TGT_TAPS];
-    real shift;
-    int preamble;
-  } gate_t;
-
-  gate_t gates[MAX_GATES];
+  string run_dir;
 
   task automatic load_files();
     int fd;
     int n;
     if (!$value$plusargs("build=%s", build)) build = "build/timing/timing_fit";
     if (!$value$plusargs("run=%s", run_dir)) run_dir = ".";
-    fd = $fopen({build, "/fit_gates.txt"}, "r");
-    if (fd == 0) begin
-      $error("cannot open %s/fit_gates.txt", build);
-      $display("TEST FAILED");
-      $finish;
-    end
-    n = $fscanf(fd, "%d %d", lines, gate_count);
+    open_gates("fit_gates.txt", fd);
     for (int g = 0; g < gate_count; g++) begin
       n = $fscanf(
           fd,
@@ -151,81 +78,17 @@ module tb;
           gates[g].last_block,
           gates[g].seed
       );
-      for (int i = 0; i < EQ_TAPS_TB; i++) n = $fscanf(fd, "%d", gates[g].taps[i]);
-      for (int i = 0; i < TGT_TAPS; i++) n = $fscanf(fd, "%d", gates[g].target[i]);
-      n = $fscanf(fd, "%f %d", gates[g].shift, gates[g].preamble);
+      read_gate_end(fd, g);
+      gates[g].zps_enable = 1;
     end
     $fclose(fd);
-    $readmemh({build, "/stream.hex"}, line_mem, 0, lines - 1);
-    $readmemb({build, "/bits.hex"}, bit_mem);
-  endtask
-
-  // -------------------------------------------------------------------------
-  // Stand-in repacker and equalizer
-  // -------------------------------------------------------------------------
-  int    queue         [          $];
-  int    history       [          $];
-  logic  first_pending;
-  logic  tag;
-  yblk_t ted_line      [TED_DELAY+1];
-
-  task automatic standin_reset();
-    queue.delete();
-    history.delete();
-    first_pending = 1'b0;
-    tag = 1'b0;
-    for (int i = 0; i <= TED_DELAY; i++) ted_line[i] = '0;
-  endtask
-
-  function automatic y_t equalize(int g, int x);
-    int acc;
-    history.push_front(x);
-    if (history.size() > EQ_TAPS_TB) void'(history.pop_back());
-    acc = 0;
-    for (int i = 0; i < history.size(); i++) acc += gates[g].taps[i] * history[i];
-    acc = (acc + 128) >>> 8;
-    if (acc > 511) acc = 511;
-    if (acc < -512) acc = -512;
-    return y_t'(acc);
-  endfunction
-
-  task automatic standin_step(int g);
-    yblk_t blk;
-    int    take;
-    blk = '0;
-    if (tv.start) begin
-      queue.delete();
-      history.delete();
-      first_pending = 1'b1;
-      tag = !tag;
-    end
-    for (int k = 0; k < int'(tv.count); k++) queue.push_back(int'(tv.main[k]));
-    take = -1;
-    if (queue.size() >= LANES) take = LANES;
-    else if (tv.stop) take = queue.size();
-    if (take >= 0) begin
-      blk.hdr.valid = 1'b1;
-      blk.hdr.first = first_pending;
-      blk.hdr.last  = tv.stop && take < LANES;
-      blk.hdr.tag   = tag;
-      blk.hdr.count = COUNT_W'(take);
-      for (int k = 0; k < take; k++) blk.lane[k] = equalize(g, queue.pop_front());
-      first_pending = 1'b0;
-    end
-    for (int i = 0; i < TED_DELAY; i++) ted_line[i] = ted_line[i+1];
-    ted_line[TED_DELAY] = blk;
+    read_streams();
   endtask
 
   // -------------------------------------------------------------------------
   // Gate records
   // -------------------------------------------------------------------------
-  int  cycle;
-  int  line_index;
-  int  failures;
-  int  nco_gate;
-  int  nco_block;
   real period_start;
-  real instants          [$];
   int  values            [$];
   int  tv_cycle          [$];
   int  moved_index       [$];
@@ -266,10 +129,6 @@ module tb;
     $display("check failed: %s", message);
   endtask
 
-  function automatic real truth_position(int g, real instant);
-    return (instant - gates[g].start_phase) / gates[g].period + gates[g].shift;
-  endfunction
-
   function automatic int windows_of(int g);
     int n;
     n = gates[g].fit_len / WINDOW_T;
@@ -283,44 +142,19 @@ module tb;
   // each group's mean error against the written bit cells, as the residual
   // sweeps of the loop testbench take it.
   task automatic check_residual(int g);
-    int    n;
     int    settle_from;
     int    slips;
-    int    prev_bit;
     real   worst;
     int    worst_at;
+    real   sum_sq;
+    int    windows;
     string name;
-    n           = instants.size();
-    settle_from = -1;
-    slips       = 0;
-    prev_bit    = 0;
-    worst       = 0.0;
-    worst_at    = 0;
-    for (int k = 0; k < n; k++) begin
-      int b;
-      b = $rtoi($floor(truth_position(g, instants[k]) + 0.5));
-      if (k > fit_end_index && b - prev_bit != 1) slips++;
-      prev_bit = b;
-      if (settle_from < 0 && b >= SETTLE_T) settle_from = k;
-    end
-    if (settle_from < 0 || settle_from + AVERAGE_T > n) begin
+    count_slips(g, fit_end_index, slips, settle_from);
+    if (settle_from < 0 || settle_from + AVERAGE_T > instants.size()) begin
       fail($sformatf("gate %0d too short for the residual phase check", g));
       return;
     end
-    for (int k = settle_from; k + AVERAGE_T <= n; k += AVERAGE_T) begin
-      real mean;
-      mean = 0.0;
-      for (int i = 0; i < AVERAGE_T; i++) begin
-        real position;
-        position = truth_position(g, instants[k+i]);
-        mean += position - $floor(position + 0.5);
-      end
-      mean = mean / AVERAGE_T;
-      if ((mean < 0 ? -mean : mean) > worst) begin
-        worst    = mean < 0 ? -mean : mean;
-        worst_at = k;
-      end
-    end
+    residual_groups(g, settle_from, worst, worst_at, sum_sq, windows);
     $display(
         "phase %0.2f Gb/s %0.2f %% start %0.4f T: %0d corrections, %0d skips, %0d clamped, %0d with P negative, %0d clamped and %0d skipped after the windows, %0d slips after the fit, residual max %0.4f T at T %0d",
         gates[g].rate, 100.0 * gates[g].freq_offset, gates[g].start_fraction, moved_index.size(),
@@ -508,13 +342,7 @@ module tb;
     window_gates    = 0;
     load_files();
     window_fd = $fopen({run_dir, "/windows.txt"}, "w");
-    rst_n = 1'b0;
-    fe    = '0;
-    ctx   = '0;
-    ted   = '0;
-    standin_reset();
-    repeat (8) @(negedge clk);
-    rst_n = 1'b1;
+    start_unit();
   end
 
   initial begin
@@ -527,45 +355,14 @@ module tb;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      drive();
+      drive_line();
       observe();
-      standin_step(nco_gate);
-      ted = ted_line[0];
+      standin_step(0, tv_main, nco_gate);
+      ted_main = chain[0].line[0];
       cycle++;
       if (line_index >= lines && cycle > lines + 40) finish_test();
     end
   end
-
-  task automatic drive();
-    if (line_index < lines) begin
-      logic [83:0] word;
-      word     = line_mem[line_index];
-      fe.valid = word[80];
-      fe.gate  = word[81];
-      fe.start = word[82];
-      fe.index = 1'b0;
-      for (int k = 0; k < LANES; k++) fe.lane[k] = fe_t'(word[10*k+:10]);
-      for (int i = 0; i < gate_count; i++) begin
-        if (gates[i].first == line_index) begin
-          ctx            = '0;
-          ctx.target_sel = gates[i].target[1] == 0 ? TGT_PR4 : TGT_EPR4;
-          for (int t = 0; t < TGT_TAPS; t++) ctx.target[t] = tgt_t'(gates[i].target[t]);
-          ctx.setup.nco_step   = gates[i].step[31:0];
-          ctx.setup.kp_acq     = 5'(gates[i].kp_acq);
-          ctx.setup.ki_acq     = 5'(gates[i].ki_acq);
-          ctx.setup.kp_trk     = 5'(gates[i].kp_trk);
-          ctx.setup.ki_trk     = 5'(gates[i].ki_trk);
-          ctx.setup.acq_len    = 16'(gates[i].acq_len);
-          ctx.setup.zps_enable = 1'b1;
-          `FIT_SETUP(ctx.setup, gates[i].fit_start, gates[i].fit_len);
-          ctx.setup.gear_end = 16'd1024;
-        end
-      end
-      line_index++;
-    end else begin
-      fe = '0;
-    end
-  endtask
 
   // T-instants leave the NCO, T-samples leave the unit, and fit corrections
   // are followed into the NCO.
@@ -595,8 +392,7 @@ module tb;
       end
       if (`FIT_NCO.o_skip) skip_total++;
       for (int k = 0; k < int'(`FIT_NCO.o_count); k++) begin
-        instants.push_back(real'(nco_block * LANES) + real'(hot_index(`FIT_NCO.o_base_hot[k]
-                           )) + real'(`FIT_NCO.o_mu[k]) / 1024.0);
+        instants.push_back(nco_instant(k));
         tone_skips.push_back(skip_total);
       end
     end
@@ -641,28 +437,16 @@ module tb;
     end
     if (`FIT_PHI_VALID) rtl_phi.push_back(`FIT_PHI / `FIT_PHI_ONE);
 
-    if (tv.start) begin
+    if (tv_main.start) begin
       values.delete();
       tv_cycle.delete();
     end
-    for (int k = 0; k < int'(tv.count); k++) begin
-      values.push_back(int'(tv.main[k]));
+    for (int k = 0; k < int'(tv_main.count); k++) begin
+      values.push_back(int'(tv_main.main[k]));
       tv_cycle.push_back(cycle);
     end
-    if (tv.stop) evaluate_gate(nco_gate);
+    if (tv_main.stop) evaluate_gate(nco_gate);
   endtask
-
-  function automatic int find_gate_started();
-    int found;
-    found = 0;
-    for (int i = 0; i < gate_count; i++) if (gates[i].first < line_index) found = i;
-    return found;
-  endfunction
-
-  function automatic int hot_index(logic [LANES-1:0] hot);
-    for (int i = 0; i < LANES; i++) if (hot[i]) return i;
-    return -1;
-  endfunction
 
   task automatic finish_test();
     foreach (case_gates[name]) begin

@@ -12,15 +12,5 @@ STEPS = 8
 SEED = 42
 DATA_BITS = 200
 
-build = Path(sys.argv[1])
-build.mkdir(parents=True, exist_ok=True)
-rng = fit.loop.np.random.default_rng(SEED)
-stream = fit.FitStream()
-stream.idle(40)
-for rate in (1.92, 3.6):
-    for offset in (-0.002, 0.0, 0.002):
-        for step in range(STEPS):
-            stream.fit_gate(rng, rate, offset, DATA_BITS, fit.MODE_SPAN, (step + 0.5) / STEPS,
-                            seed=SEED)
-stream.idle(60)
-fit.write(build, stream)
+fit.write_sweep(sys.argv[1], SEED, (-0.002, 0.0, 0.002),
+                [(step + 0.5) / STEPS for step in range(STEPS)], DATA_BITS, fit.MODE_SPAN)

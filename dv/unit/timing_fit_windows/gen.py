@@ -15,15 +15,5 @@ DATA_BITS = 100
 # of that size, which the cycle boundaries cut inside most windows.
 FRACTIONS = (0.15, 0.35, 0.65, 0.85)
 
-build = Path(sys.argv[1])
-build.mkdir(parents=True, exist_ok=True)
-rng = fit.loop.np.random.default_rng(SEED)
-stream = fit.FitStream()
-stream.idle(40)
-for rate in (1.92, 3.6):
-    for offset in (-0.002, 0.002):
-        for fraction in FRACTIONS:
-            stream.fit_gate(rng, rate, offset, DATA_BITS, fit.MODE_WINDOWS, fraction, noise=0.0,
-                            seed=SEED)
-stream.idle(60)
-fit.write(build, stream)
+fit.write_sweep(sys.argv[1], SEED, (-0.002, 0.002), FRACTIONS, DATA_BITS, fit.MODE_WINDOWS,
+                noise=0.0)

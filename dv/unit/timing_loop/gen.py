@@ -236,8 +236,8 @@ def default_settings(**changes):
     return settings
 
 
-def slip_run(snr_db, gates, seed, rate):
-    """Gates at PW50/T 2.5 and snr_db for a count of loop slips."""
+def slip_channel(snr_db, seed, rate):
+    """Generator, equalizer and ADC noise rms of a slip run at PW50/T 2.5 and snr_db."""
     global PW50_BITS
     PW50_BITS = 2.5
     rng = np.random.default_rng(seed)
@@ -247,6 +247,12 @@ def slip_run(snr_db, gates, seed, rate):
     if noise_power <= 0.0:
         raise SystemExit(f"{snr_db} dB lies above the equalizer's noise-free SNR")
     noise = float(np.sqrt(noise_power / equalized_noise_gain(taps, SAMPLE_RATE_GSPS / rate)))
+    return rng, taps, delay, mse, noise
+
+
+def slip_run(snr_db, gates, seed, rate):
+    """Gates at PW50/T 2.5 and snr_db for a count of loop slips."""
+    rng, taps, delay, mse, noise = slip_channel(snr_db, seed, rate)
     print(f"slips: {snr_db:.1f} dB, ADC noise {noise:.2f} rms, equalizer mse {mse:.1f}, "
           f"delay {delay}, taps {[int(v) for v in taps]}")
     stream = Stream()
@@ -259,15 +265,7 @@ def slip_run(snr_db, gates, seed, rate):
 
 def slip_sweep(snr_db, gates, seed, rate, offset, data_bits):
     """Gates at PW50/T 2.5 and snr_db with the offset alternating in sign."""
-    global PW50_BITS
-    PW50_BITS = 2.5
-    rng = np.random.default_rng(seed)
-    taps, delay, mse = design_equalizer(rng, SAMPLE_RATE_GSPS / rate, TARGETS["epr4"])
-    signal_power = float(np.sum(np.square(TARGETS["epr4"])))
-    noise_power = signal_power / 10.0 ** (snr_db / 10.0) - mse
-    if noise_power <= 0.0:
-        raise SystemExit(f"{snr_db} dB lies above the equalizer's noise-free SNR")
-    noise = float(np.sqrt(noise_power / equalized_noise_gain(taps, SAMPLE_RATE_GSPS / rate)))
+    rng, taps, delay, mse, noise = slip_channel(snr_db, seed, rate)
     print(f"slip sweep: {snr_db:.1f} dB at {rate} Gb/s +-{100 * offset:.2f} %, ADC noise "
           f"{noise:.2f} rms, equalizer mse {mse:.1f}, delay {delay}")
     stream = Stream()

@@ -7,16 +7,7 @@
 module tb;
   import wgx_pkg::*;
 
-  localparam int MAX_LINES = 400000;
-  localparam int MAX_BITS = 2000000;
-  localparam int MAX_GATES = 256;
   localparam int RATES = 4;
-  localparam int EQ_TAPS_TB = 10;
-  localparam int TED_DELAY = 4;
-  localparam int REACH = 64;
-  localparam int SETTLE_T = 300;
-  localparam int AVERAGE_T = 16;
-  localparam real PHASE_LIMIT = 0.03;
   localparam int LATENCY_MAX = 12;
   localparam int REPACK_WAIT_MAX = 3;
   localparam int EQ_CYCLES = 2;
@@ -42,81 +33,29 @@ module tb;
   localparam int LANCZOS = 64;
   localparam real PI = 3.14159265358979;
 
-  // -------------------------------------------------------------------------
-  // Clock, reset and the two copies of the unit
-  // -------------------------------------------------------------------------
-  logic                clk = 1'b0;
-  logic                rst_n;
-  fvec_t               fe;
-  gate_ctx_t           ctx;
-  yblk_t               ted_main;
-  yblk_t               ted_twin;
-  logic          [1:0] avg_quarter;
-  tvec_t               tv_main;
-  tvec_t               tv_twin;
-  timing_probe_t       probe_main;
-  timing_probe_t       probe_twin;
+  `include "dv/unit/tb_timing_bench.svh"
 
-  always #1.0415 clk = ~clk;
-
-  wgx_timing dut (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_fe   (fe),
-      .i_ctx  (ctx),
-      .i_ted  (ted_main),
-      .i_avg_quarter(avg_quarter),
-      .o_tv   (tv_main),
-      .o_probe(probe_main)
-  );
+  // -------------------------------------------------------------------------
+  // Twin copy of the unit
+  // -------------------------------------------------------------------------
+  yblk_t         ted_twin;
+  tvec_t         tv_twin;
+  timing_probe_t probe_twin;
 
   wgx_timing twin (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_fe   (fe),
-      .i_ctx  (ctx),
-      .i_ted  (ted_twin),
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_fe         (fe),
+      .i_ctx        (ctx),
+      .i_ted        (ted_twin),
       .i_avg_quarter(avg_quarter),
-      .o_tv   (tv_twin),
-      .o_probe(probe_twin)
+      .o_tv         (tv_twin),
+      .o_probe      (probe_twin)
   );
 
   // -------------------------------------------------------------------------
-  // Stimulus files
+  // Gate list
   // -------------------------------------------------------------------------
-  logic  [83:0] line_mem   [MAX_LINES];
-  logic         bit_mem    [ MAX_BITS];
-  int           lines;
-  int           gate_count;
-  string        build;
-
-  typedef struct {
-    int first;
-    int last;
-    int mode;
-    longint step;
-    int kp_acq, ki_acq, kp_trk, ki_trk, acq_len;
-    int zps_enable, fit_start, fit_len, quarter, phase_offset;
-    real period;
-    real start_phase;
-    int bit_offset;
-    int nbits;
-    real amplitude;
-    real pw50;
-    real rate;
-    real freq_offset;
-    int lead;
-    int first_block;
-    int last_block;
-    int seed;
-    int gaps;
-    int taps[EQ_TAPS_TB];
-    int target[TGT_TAPS];
-    real shift;
-    int preamble;
-  } gate_t;
-
-  gate_t gates     [MAX_GATES];
   int    block_line[MAX_LINES];
   int    blocks;
 
@@ -124,13 +63,7 @@ module tb;
     int fd;
     int n;
     if (!$value$plusargs("build=%s", build)) build = "build/timing/timing_loop";
-    fd = $fopen({build, "/gates.txt"}, "r");
-    if (fd == 0) begin
-      $error("cannot open %s/gates.txt", build);
-      $display("TEST FAILED");
-      $finish;
-    end
-    n = $fscanf(fd, "%d %d", lines, gate_count);
+    open_gates("gates.txt", fd);
     for (int g = 0; g < gate_count; g++) begin
       n = $fscanf(
           fd,
@@ -167,9 +100,8 @@ module tb;
           gates[g].seed,
           gates[g].gaps
       );
-      for (int i = 0; i < EQ_TAPS_TB; i++) n = $fscanf(fd, "%d", gates[g].taps[i]);
-      for (int i = 0; i < TGT_TAPS; i++) n = $fscanf(fd, "%d", gates[g].target[i]);
-      n = $fscanf(fd, "%f %d", gates[g].shift, gates[g].preamble);
+      read_gate_end(fd, g);
+      gates[g].average = (gates[g].mode & MODE_AVERAGE) != 0;
     end
     $fclose(fd);
     // A slip sweep may ask for a drift error through options.txt
@@ -183,8 +115,7 @@ module tb;
     for (int g = 0; g < gate_count; g++) begin
       if ((gates[g].mode & (MODE_SWEEP | MODE_SLIPS)) != 0) sweep_run = 1'b1;
     end
-    $readmemh({build, "/stream.hex"}, line_mem, 0, lines - 1);
-    $readmemb({build, "/bits.hex"}, bit_mem);
+    read_streams();
 
     // Sample s lies in the line of block s / 8, lines without samples skipped
     blocks = 0;
@@ -263,79 +194,8 @@ module tb;
   endfunction
 
   // -------------------------------------------------------------------------
-  // Stand-in repacker and equalizer, one per copy
-  // -------------------------------------------------------------------------
-  typedef struct {
-    int    queue[$];
-    int    history[$];
-    logic  first_pending;
-    logic  tag;
-    yblk_t line[TED_DELAY+1];
-  } standin_t;
-
-  standin_t chain      [2];
-  int       gate_of_tv;
-
-  task automatic standin_reset(int c);
-    chain[c].queue.delete();
-    chain[c].history.delete();
-    chain[c].first_pending = 1'b0;
-    chain[c].tag = 1'b0;
-    for (int i = 0; i <= TED_DELAY; i++) chain[c].line[i] = '0;
-  endtask
-
-  function automatic y_t equalize(int c, int g, int x);
-    int acc;
-    chain[c].history.push_front(x);
-    if (chain[c].history.size() > EQ_TAPS_TB) void'(chain[c].history.pop_back());
-    acc = 0;
-    for (int i = 0; i < chain[c].history.size(); i++) begin
-      acc += gates[g].taps[i] * chain[c].history[i];
-    end
-    acc = (acc + 128) >>> 8;
-    if (acc > 511) acc = 511;
-    if (acc < -512) acc = -512;
-    return y_t'(acc);
-  endfunction
-
-  task automatic standin_step(int c, tvec_t tv, int g);
-    yblk_t blk;
-    int    take;
-    blk = '0;
-    if (tv.start) begin
-      chain[c].queue.delete();
-      chain[c].history.delete();
-      chain[c].first_pending = 1'b1;
-      chain[c].tag = !chain[c].tag;
-    end
-    for (int k = 0; k < int'(tv.count); k++) chain[c].queue.push_back(int'(tv.main[k]));
-    take = -1;
-    if (chain[c].queue.size() >= LANES) take = LANES;
-    else if (tv.stop) take = chain[c].queue.size();
-    if (take >= 0) begin
-      blk.hdr.valid = 1'b1;
-      blk.hdr.first = chain[c].first_pending;
-      blk.hdr.last  = tv.stop && take < LANES;
-      blk.hdr.tag   = chain[c].tag;
-      blk.hdr.count = COUNT_W'(take);
-      for (int k = 0; k < take; k++) begin
-        blk.lane[k] = equalize(c, g, chain[c].queue.pop_front());
-      end
-      chain[c].first_pending = 1'b0;
-    end
-    for (int i = 0; i < TED_DELAY; i++) chain[c].line[i] = chain[c].line[i+1];
-    chain[c].line[TED_DELAY] = blk;
-  endtask
-
-  // -------------------------------------------------------------------------
   // Monitors
   // -------------------------------------------------------------------------
-  int    cycle;
-  int    line_index;
-  int    failures;
-  int    nco_gate;
-  int    nco_block;
-  real   instants[$];
   int    main_values[$];
   int    offs_values[$];
   int    pass_values[$];
@@ -443,13 +303,6 @@ module tb;
     return gates[g].rate * (1.0 + gates[g].freq_offset);
   endfunction
 
-  // Position of a T-instant in bit cells from the target's sampling instant
-  // of the first preamble bit. PR4 samples the bit centres, EPR4 the
-  // transitions.
-  function automatic real truth_position(int g, real instant);
-    return (instant - gates[g].start_phase) / gates[g].period + gates[g].shift;
-  endfunction
-
   // Preamble T-samples after the zero-phase start against the target's
   // pattern. The 1/(4T) phasor of the T-samples is compared with that of the
   // noise-free readback at the target's sampling instants of the same bits,
@@ -519,7 +372,6 @@ module tb;
     int n;
     int bits_in_gate;
     int slips;
-    int prev_bit;
     int settle_from;
     real worst;
     int worst_at;
@@ -541,40 +393,12 @@ module tb;
     first_bit    = $ceil((gate_start - gates[g].start_phase) / gates[g].period + gates[g].shift);
     last_bit     = $ceil((gate_end - gates[g].start_phase) / gates[g].period + gates[g].shift);
     bits_in_gate = $rtoi(last_bit - first_bit);
-    slips        = 0;
-    prev_bit     = 0;
-    settle_from  = -1;
     worst        = 0.0;
     worst_at     = 0;
     sum_sq       = 0.0;
     windows      = 0;
-    for (int k = 0; k < n; k++) begin
-      real position;
-      int  b;
-      position = truth_position(g, instants[k]);
-      b        = $rtoi($floor(position + 0.5));
-      if (k > zps_done_index + LANES && b - prev_bit != 1) slips++;
-      prev_bit = b;
-      if (settle_from < 0 && b >= SETTLE_T) settle_from = k;
-    end
-    if (settle_from >= 0) begin
-      for (int k = settle_from; k + AVERAGE_T <= n; k += AVERAGE_T) begin
-        real mean;
-        mean = 0.0;
-        for (int i = 0; i < AVERAGE_T; i++) begin
-          real position;
-          position = truth_position(g, instants[k+i]);
-          mean += position - $floor(position + 0.5);
-        end
-        mean = mean / AVERAGE_T;
-        sum_sq += mean * mean;
-        windows++;
-        if ((mean < 0 ? -mean : mean) > worst) begin
-          worst    = mean < 0 ? -mean : mean;
-          worst_at = k;
-        end
-      end
-    end
+    count_slips(g, zps_done_index + LANES, slips, settle_from);
+    if (settle_from >= 0) residual_groups(g, settle_from, worst, worst_at, sum_sq, windows);
     // Group means around the zero-phase start load, printed with +trace
     if ($test$plusargs("trace")) begin
       string line;
@@ -584,15 +408,8 @@ module tb;
           k + AVERAGE_T <= n && k < zps_done_index + 480;
           k += AVERAGE_T
       ) begin
-        real mean;
-        mean = 0.0;
         if (k < 0) continue;
-        for (int i = 0; i < AVERAGE_T; i++) begin
-          real position;
-          position = truth_position(g, instants[k+i]);
-          mean += position - $floor(position + 0.5);
-        end
-        line = {line, $sformatf(" %0.3f", mean / AVERAGE_T)};
+        line = {line, $sformatf(" %0.3f", group_mean(g, k, AVERAGE_T))};
       end
       $display("trace %0.2f Gb/s %0.2f %%:%s", gates[g].rate, 100.0 * gates[g].freq_offset, line);
     end
@@ -721,18 +538,10 @@ module tb;
     in_reset     = 1'b0;
     drift_option = 0.0;
     load_files();
-    rst_n = 1'b0;
-    fe    = '0;
-    ctx   = '0;
-    ted_main = '0;
-    ted_twin = '0;
-    avg_quarter = '0;
-    quarter_hold = 0;
+    ted_twin        = '0;
+    quarter_hold    = 0;
     quarter_changes = 0;
-    standin_reset(0);
-    standin_reset(1);
-    repeat (8) @(negedge clk);
-    rst_n = 1'b1;
+    start_unit();
   end
 
   // Watchdog
@@ -750,39 +559,7 @@ module tb;
     if (rst_n || in_reset) begin
       int g;
 
-      // Stimulus for the next edge
-      if (line_index < lines) begin
-        logic [83:0] word;
-        word     = line_mem[line_index];
-        fe.valid = word[80];
-        fe.gate  = word[81];
-        fe.start = word[82];
-        fe.index = 1'b0;
-        for (int k = 0; k < LANES; k++) fe.lane[k] = fe_t'(word[10*k+:10]);
-        for (int i = 0; i < gate_count; i++) begin
-          if (gates[i].first == line_index) begin
-            ctx            = '0;
-            ctx.target_sel = gates[i].target[1] == 0 ? TGT_PR4 : TGT_EPR4;
-            ctx.average    = (gates[i].mode & MODE_AVERAGE) != 0;
-            for (int t = 0; t < TGT_TAPS; t++) ctx.target[t] = tgt_t'(gates[i].target[t]);
-            ctx.setup.nco_step       = gates[i].step[31:0];
-            ctx.setup.kp_acq         = 5'(gates[i].kp_acq);
-            ctx.setup.ki_acq         = 5'(gates[i].ki_acq);
-            ctx.setup.kp_trk         = 5'(gates[i].kp_trk);
-            ctx.setup.ki_trk         = 5'(gates[i].ki_trk);
-            ctx.setup.acq_len        = 16'(gates[i].acq_len);
-            ctx.setup.zps_enable     = gates[i].zps_enable[0];
-            ctx.setup.fit_start      = 12'(gates[i].fit_start);
-            ctx.setup.fit_len        = 10'(gates[i].fit_len);
-            ctx.setup.offset_quarter = 2'(gates[i].quarter);
-            ctx.setup.phase_offset   = 16'(gates[i].phase_offset);
-            ctx.setup.gear_end       = 16'd1024;
-          end
-        end
-        line_index++;
-      end else begin
-        fe = '0;
-      end
+      drive_line();
 
       // Averager quarter, moved at random in and out of average gates
       if (quarter_hold == 0) begin
@@ -818,10 +595,7 @@ module tb;
         end else begin
           nco_block++;
         end
-        for (int k = 0; k < int'(dut.u_nco.o_count); k++) begin
-          instants.push_back(real'(nco_block * LANES) + real'(hot_index(dut.u_nco.o_base_hot[k]
-                             )) + real'(dut.u_nco.o_mu[k]) / 1024.0);
-        end
+        for (int k = 0; k < int'(dut.u_nco.o_count); k++) instants.push_back(nco_instant(k));
       end
       if (dut.u_nco.active && dut.u_nco.clamp) clamp_events++;
       if (dut.gear_r) gear_cycles++;
@@ -857,20 +631,6 @@ module tb;
       if (line_index >= lines && cycle > lines + 40) finish_test();
     end
   end
-
-  // The NCO output that carries start belongs to the latest gate whose
-  // first cycle has been driven.
-  function automatic int find_gate_started();
-    int found;
-    found = 0;
-    for (int i = 0; i < gate_count; i++) if (gates[i].first < line_index) found = i;
-    return found;
-  endfunction
-
-  function automatic int hot_index(logic [LANES-1:0] hot);
-    for (int i = 0; i < LANES; i++) if (hot[i]) return i;
-    return -1;
-  endfunction
 
   function automatic int rate_slot(real rate);
     if (rate < 2.2) return 0;
