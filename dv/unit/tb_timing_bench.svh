@@ -89,6 +89,32 @@
     n = $fscanf(fd, "%d %d", lines, gate_count);
   endtask
 
+  // Bounds, mode, step and loop setup that open a gate's first line
+  task automatic read_gate_start(int fd, int g);
+    int n;
+    n = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d",
+        gates[g].first,
+        gates[g].last,
+        gates[g].mode,
+        gates[g].step,
+        gates[g].kp_acq,
+        gates[g].ki_acq,
+        gates[g].kp_trk,
+        gates[g].ki_trk,
+        gates[g].acq_len
+    );
+  endtask
+
+  // Bit period, starting phase and written bits that open its second line
+  task automatic read_gate_bits(int fd, int g);
+    int n;
+    n = $fscanf(
+        fd, "%f %f %d %d", gates[g].period, gates[g].start_phase, gates[g].bit_offset, gates[g].nbits
+    );
+  endtask
+
   // Equalizer taps, target, sampling shift and preamble length ending a gate
   task automatic read_gate_end(int fd, int g);
     int n;

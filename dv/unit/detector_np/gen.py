@@ -10,8 +10,8 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "detector_stream"))
 import det_model as model
-from det_stream import (CUSTOM, EPR4, FULL_RATE, LATENCY, PR4, Stream, bits_for, channel,
-                        random_target, write)
+from det_stream import (CUSTOM, EPR4, FULL_RATE, PR4, Stream, bits_for, channel, generate,
+                        merge_tail, random_target)
 
 SEED = 20261221
 ML, NP = 0, 1
@@ -172,19 +172,12 @@ def build(rng):
         stream.gate(colored(bits, target, sigma, rng), target, mode, taps, ctx_early=bool(index % 3),
                     tap_walk=("block" if index % 4 == 1 else None))
 
-    # A run whose survivors do not merge within the tail
-    y = np.zeros(224, dtype=np.int64)
-    y[159] = -128
-    stream.gate(y, PR4, NP, (64, 32))
-    stream.idle(LATENCY + 16)
+    merge_tail(stream, NP, (64, 32))
     return stream
 
 
 def main():
-    build_dir = sys.argv[1] if len(sys.argv) > 1 else "."
-    rng = np.random.default_rng(SEED)
-    stream = build(rng)
-    cycles, blocks = write(build_dir, stream)
+    stream, cycles, blocks = generate(build, SEED)
     modes = sum(1 for gate in stream.gates if gate["mode"] == NP)
     print(f"gen: {cycles} cycles, {len(stream.gates)} gates ({modes} NP), {blocks} output blocks")
 

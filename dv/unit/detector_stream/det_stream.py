@@ -3,6 +3,7 @@
 # ---------------------------------------------------------------------------
 
 import os
+import sys
 
 import numpy as np
 
@@ -120,6 +121,18 @@ class Stream:
         return cycle["rst_n"]
 
 
+def merge_tail(stream, *context):
+    """A PR4 null run whose survivors do not merge within the tail, and the drain.
+
+    Its best final state is odd, so the traceback must start from the best
+    state.
+    """
+    y = np.zeros(224, dtype=np.int64)
+    y[159] = -128
+    stream.gate(y, PR4, *context)
+    stream.idle(LATENCY + 16)
+
+
 def bits_for(count, rng):
     return rng.integers(0, 2, count)
 
@@ -180,3 +193,11 @@ def write(build_dir, stream):
     with open(os.path.join(build_dir, "cycles.hex"), "w") as handle:
         handle.write(f"{len(stim):08x}\n")
     return len(stim), sum(1 for word in expect if word >> 15)
+
+
+def generate(build, seed):
+    """Stream of build(rng) written to the folder named on the command line."""
+    build_dir = sys.argv[1] if len(sys.argv) > 1 else "."
+    stream = build(np.random.default_rng(seed))
+    cycles, blocks = write(build_dir, stream)
+    return stream, cycles, blocks

@@ -9,8 +9,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import det_model as model
-from det_stream import (CUSTOM, EPR4, FULL_RATE, LATENCY, PR4, Stream, bits_for, channel,
-                        random_target, write)
+from det_stream import (CUSTOM, EPR4, FULL_RATE, PR4, Stream, bits_for, channel, generate,
+                        merge_tail, random_target)
 
 SEED = 20240611
 
@@ -56,20 +56,12 @@ def build(rng):
         sigma = float(rng.choice([0.0, 20.0, 36.0, 45.0]))
         bits = bits_for(int(rng.integers(4097, 4161)), rng)
         stream.gate(channel(bits, target, sigma, rng), target, ctx_early=bool(index % 2))
-    # A PR4 null run whose survivors do not merge within the tail, with an odd
-    # best final state, so the traceback must start from the best state.
-    y = np.zeros(224, dtype=np.int64)
-    y[159] = -128
-    stream.gate(y, PR4)
-    stream.idle(LATENCY + 16)
+    merge_tail(stream)
     return stream
 
 
 def main():
-    build_dir = sys.argv[1] if len(sys.argv) > 1 else "."
-    rng = np.random.default_rng(SEED)
-    stream = build(rng)
-    cycles, blocks = write(build_dir, stream)
+    stream, cycles, blocks = generate(build, SEED)
     print(f"gen: {cycles} cycles, {len(stream.gates)} gates, {blocks} output blocks")
 
 

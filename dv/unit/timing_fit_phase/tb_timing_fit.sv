@@ -49,28 +49,12 @@ module tb;
     if (!$value$plusargs("run=%s", run_dir)) run_dir = ".";
     open_gates("fit_gates.txt", fd);
     for (int g = 0; g < gate_count; g++) begin
+      read_gate_start(fd, g);
+      n = $fscanf(fd, "%d %d", gates[g].fit_start, gates[g].fit_len);
+      read_gate_bits(fd, g);
       n = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d",
-          gates[g].first,
-          gates[g].last,
-          gates[g].mode,
-          gates[g].step,
-          gates[g].kp_acq,
-          gates[g].ki_acq,
-          gates[g].kp_trk,
-          gates[g].ki_trk,
-          gates[g].acq_len,
-          gates[g].fit_start,
-          gates[g].fit_len
-      );
-      n = $fscanf(
-          fd,
-          "%f %f %d %d %f %f %f %d %d %d",
-          gates[g].period,
-          gates[g].start_phase,
-          gates[g].bit_offset,
-          gates[g].nbits,
+          "%f %f %f %d %d %d",
           gates[g].rate,
           gates[g].freq_offset,
           gates[g].start_fraction,

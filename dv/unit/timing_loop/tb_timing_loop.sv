@@ -65,31 +65,20 @@ module tb;
     if (!$value$plusargs("build=%s", build)) build = "build/timing/timing_loop";
     open_gates("gates.txt", fd);
     for (int g = 0; g < gate_count; g++) begin
+      read_gate_start(fd, g);
       n = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-          gates[g].first,
-          gates[g].last,
-          gates[g].mode,
-          gates[g].step,
-          gates[g].kp_acq,
-          gates[g].ki_acq,
-          gates[g].kp_trk,
-          gates[g].ki_trk,
-          gates[g].acq_len,
+          "%d %d %d %d %d",
           gates[g].zps_enable,
           gates[g].fit_start,
           gates[g].fit_len,
           gates[g].quarter,
           gates[g].phase_offset
       );
+      read_gate_bits(fd, g);
       n = $fscanf(
           fd,
-          "%f %f %d %d %f %f %f %f %d %d %d %d %d",
-          gates[g].period,
-          gates[g].start_phase,
-          gates[g].bit_offset,
-          gates[g].nbits,
+          "%f %f %f %f %d %d %d %d %d",
           gates[g].amplitude,
           gates[g].pw50,
           gates[g].rate,
