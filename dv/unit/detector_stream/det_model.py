@@ -61,6 +61,19 @@ PRED = [((NEXT & 3) << 1) | c for c in (0, 1)]
 BRANCH = [(NEXT << 1) | c for c in (0, 1)]
 
 
+def trace_back(metric, survivors):
+    """Decided bits of every row, traced back from its best final state."""
+    length, count, _ = survivors.shape
+    state = np.argmin(metric, axis=1)
+    rows = np.arange(count)
+    decided = np.zeros((count, length), dtype=np.uint8)
+    for k in range(length - 1, -1, -1):
+        decided[:, k] = state >> 2
+        choice = survivors[k, rows, state]
+        state = ((state & 3) << 1) | choice
+    return decided
+
+
 def run_windows(frames, live, levels, metric_fn):
     """Viterbi over each row of frames; returns the decided bit of every step.
 
@@ -86,14 +99,7 @@ def run_windows(frames, live, levels, metric_fn):
         if metric_fn is not None:
             metric = metric - metric.min(axis=1, keepdims=True)
         survivors[k] = choose
-    state = np.argmin(metric, axis=1)
-    rows = np.arange(count)
-    decided = np.zeros((count, length), dtype=np.uint8)
-    for k in range(length - 1, -1, -1):
-        decided[:, k] = state >> 2
-        choice = survivors[k, rows, state]
-        state = ((state & 3) << 1) | choice
-    return decided
+    return trace_back(metric, survivors)
 
 
 def frame_gate(samples):
@@ -193,13 +199,7 @@ def run_windows_np(z, live, levels):
         older = shifted
         metric = np.where(choose, cost[1], cost[0])
         survivors[k] = choose
-    state = np.argmin(metric, axis=1)
-    decided = np.zeros((count, length), dtype=np.uint8)
-    for k in range(length - 1, -1, -1):
-        decided[:, k] = state >> 2
-        choice = survivors[k, rows, state]
-        state = ((state & 3) << 1) | choice
-    return decided
+    return trace_back(metric, survivors)
 
 
 def detect_gate_np(y, target, window_taps):
