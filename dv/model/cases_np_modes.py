@@ -19,6 +19,7 @@ from cases_data import (CAPTURE_BASE, DEFAULTS_RESET, GATE_BITS, LONG_GATE_BITS,
                         STREAM_PREAMBLE, check_streams, commit_gate, data_bench, expect_commit,
                         expect_streams, parse_stream, stream_case, stream_gate_bits, stream_spec,
                         windows)
+from cases_path import erased_ranges
 
 ML = 0
 NP = 1
@@ -751,14 +752,7 @@ def np_erased_region(build_dir):
     s = bench.script
     info = bench.gate("prbs15", samples=9000, edits=[("erase", 3000, 300, 0)])
     model = bench.measure_model("prbs15", "epr4", 0, [info])
-    slack = 300 + 15 + 64
-    ranges = {
-        "CHECKED": (model.counter("CHECKED") - slack, model.counter("CHECKED") + slack),
-        "ERRORS": (1, 300),
-        "ENERGY": (0, model.counter("ENERGY") + slack * 65536),
-    }
-    for k in range(16):
-        ranges[f"EVENT_{k + 1}"] = (0, 300)
+    ranges = erased_ranges(model)
     s.timeout(info.fall_cycle + 100000)
     bench.start(extra=mode.registers())
     mode.push_measure(bench, "prbs15", "epr4", 0, cookie=0x5F0)

@@ -182,22 +182,30 @@ def slip_user(build_dir):
     return finish(bench, build_dir)
 
 
+def erased_ranges(model, length=300, stages=15):
+    """Bounds of a PRBS measure over one erased region of length bits.
+
+    The detector may decide either constant inside the region, so CHECKED,
+    ERRORS, ENERGY and the events are bounded, not exact.
+    """
+    slack = length + stages + 64
+    ranges = {
+        "CHECKED": (model.counter("CHECKED") - slack, model.counter("CHECKED") + slack),
+        "ERRORS": (1, length),
+        "ENERGY": (0, model.counter("ENERGY") + slack * 65536),
+    }
+    for k in range(16):
+        ranges[f"EVENT_{k + 1}"] = (0, length)
+    return ranges
+
+
 @test
 def erased_region(build_dir):
     """Erased media inside a gate: lock is lost and regained, no bit is lost."""
     bench = Bench(rate=3.0, pw50=2.5)
     info = bench.gate("prbs15", samples=9000, edits=[("erase", 3000, 300, 0)])
     model = bench.measure_model("prbs15", "epr4", 0, [info])
-    stages = 15
-    slack = 300 + stages + 64
-    ranges = {
-        "CHECKED": (model.counter("CHECKED") - slack, model.counter("CHECKED") + slack),
-        "ERRORS": (1, 300),
-        "ENERGY": (0, model.counter("ENERGY") + slack * 65536),
-    }
-    for k in range(16):
-        ranges[f"EVENT_{k + 1}"] = (0, 300)
-    aborted_measure(bench, "prbs15", model, info, 0x750, ranges=ranges)
+    aborted_measure(bench, "prbs15", model, info, 0x750, ranges=erased_ranges(model))
     bench.notes.update(bits=model.counter("BITS"), losses=model.gates[0].loss_bits,
                        locks=model.gates[0].lock_bits)
     return finish(bench, build_dir)
