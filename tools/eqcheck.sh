@@ -11,6 +11,7 @@ EQCHECK=${EQCHECK:-eqcheck}
 SYNTH_SDC=${SYNTH_SDC:-syn/wgx_dsa.sdc}
 EQCHECK_WALL=${EQCHECK_WALL:-3600}
 EQCHECK_THREADS=${EQCHECK_THREADS:-4}
+EQCHECK_RSS=${EQCHECK_RSS:-}
 
 usage() {
   cat >&2 << 'EOF'
@@ -21,7 +22,9 @@ given, equal to the RTL of FILELIST with eqcheck. Synthesis is run again
 with its stages kept as hints, and its netlist must match build/synth/TOP/TOP.v
 byte for byte. Paths count from the repository root.
 
-Environment: EQCHECK_WALL (3600 s a proof), EQCHECK_THREADS (4).
+Environment: EQCHECK_WALL (3600 s a proof), EQCHECK_THREADS (4), EQCHECK_RSS
+(GB a proof, unset by default; a budget keeps the hinted search of a large
+top from the kernel's out-of-memory kill on a machine shared with a layout).
 Exit status: 0 every netlist proved equal, 1 otherwise.
 Each proof leaves one line of OUTDIR/results.txt: TOP NETLIST RESULT SECONDS,
 where RESULT is PASS, FAIL (not equal), UNDECIDED, TIMEOUT, REFUSED or ERROR.
@@ -141,6 +144,7 @@ prove() {
     echo "hints: ['in/stages']"
     echo "threads: $EQCHECK_THREADS"
     echo "budget_wall_s: $EQCHECK_WALL"
+    [[ -z $EQCHECK_RSS ]] || echo "budget_rss_gb: $EQCHECK_RSS"
     echo "report_json: $name.json"
     echo "log_file: $name.log"
   } > "$job"
