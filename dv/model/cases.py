@@ -1036,3 +1036,4 @@ import cases_np_modes  # noqa: E402,F401
 import cases_np_noise  # noqa: E402,F401
 import cases_fit  # noqa: E402,F401
 import cases_ctx  # noqa: E402,F401
+import cases_close  # noqa: E402,F401
