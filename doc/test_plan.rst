@@ -146,6 +146,20 @@ lock_fail_user
 short_gate_first             Measures whose first gate has no mark and ends after 150 or 600
                              T-samples, 64 cycles before a whole gate, at 1.92 Gb/s, and a
                              histogram of the error source over the first short gate
+short_commit_sync,           A short gate of a measure, 150 or 600 T-samples, followed 64
+short_commit_sync_600,       cycles later by a gate whose measure commits another sync mark,
+short_commit_stats,          window and verify length, or another event gap, slip window and
+short_commit_stats_600       lock limit, with a stream over both gates: the short gate's error
+                             flags are those of its own setup, and both records exact
+short_commit_close           The same with gaps of 64 cycles between a long, a short and a
+                             whole gate, so that three gates are in the equalizer at once
+close_gates_targets*         A long gate with an adapting EPR4 measure, a short unowned gate
+                             and a gate whose measure commits another target and taps, 64
+                             cycles apart at 1.92 and 3.6 Gb/s: counters exact, MSE bounded,
+                             and the error histogram of the long gate bounded by the model
+close_gates_np*              The same shape with NP measures that adapt their predictor, the
+                             second loading other NP_TAPS, with its record's taps held to
+                             the model's trajectory
 lock_fail_sync_gap           A gate without a mark inside a run of gates without lock
 slip_unresolved              FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
 snr_sweep_mid,               SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's
@@ -305,6 +319,11 @@ np_exact_ends_*              either end of their range, every streamed bit equal
                              model's decisions on the gate's captured y, after a quiet
                              measure that commits the setup without error (in ML mode with
                              both taps at -2.0, whose NP bits of a quiet gate are not certain)
+np_noise_gates_*,            Streams of noisy NP gates at 3.6 Gb/s +0.2 % and 1.92 Gb/s
+np_noise_long_*,             -0.2 % into a port ready on 60 % of cycles, with DEFAULTS taps or
+np_noise_taps_*              a committed tap pair per gate, every bit and error flag equal to
+                             the model's exact decisions on the captured y, where ML decisions
+                             and those of the neighbouring gates' taps differ in every gate
 np_taps_ends                 Quiet NP measures with taps at the ends of their range, exact
                              counters, mode and taps in the record
 np_gate_drop                 NP gates that end with 1 to 7 samples in the last block and at
