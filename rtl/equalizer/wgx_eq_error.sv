@@ -5,17 +5,25 @@
 module wgx_eq_error
   import wgx_pkg::*;
 #(
-    parameter int GRAD_W = TS_W + $clog2(LANES) + 1
+    parameter int GRAD_W  = TS_W + $clog2(LANES) + 1,
+    parameter int EPOCH_W = 4
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  cblk_t                             i_chk,
-    input  ablk_t                             i_align,
-    input  tgt_t  [        1:0][TGT_TAPS-1:0] i_target,
-    output eblk_t                             o_err,
-    output logic                              o_grad_valid,
-    output logic                              o_grad_tag,
-    output logic  [EQ_TAPS-1:0][  GRAD_W-1:0] o_grad
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  cblk_t                                i_chk,
+    input  ablk_t                                i_align,
+    input  tgt_t  [    TGT_TAPS-1:0]             i_target,
+    input  logic                                 i_adapt,
+    input  logic  [             4:0]             i_mu_shift,
+    input  logic  [EQ_TAP_IDX_W-1:0]             i_main_tap,
+    input  logic  [     EPOCH_W-1:0]             i_epoch,
+    output eblk_t                                o_err,
+    output logic                                 o_grad_valid,
+    output logic                                 o_grad_adapt,
+    output logic  [             4:0]             o_grad_mu_shift,
+    output logic  [EQ_TAP_IDX_W-1:0]             o_grad_main_tap,
+    output logic  [     EPOCH_W-1:0]             o_grad_epoch,
+    output logic  [     EQ_TAPS-1:0][GRAD_W-1:0] o_grad
 );
 
   localparam int A_HIST = TGT_TAPS - 1;
@@ -40,22 +48,31 @@ module wgx_eq_error
   typedef logic signed [YSUM_W-1:0] ysum_t;
   typedef logic signed [ESUM_W-1:0] esum_t;
 
-  // -------------------------------------------------------------------------
-  // Bit choice, history and target copy
-  // -------------------------------------------------------------------------
-  logic     [  A_HIST-1:0] a_hist_r;
-  logic     [   A_WIN-1:0] a_win;
-  tsamp_t   [  X_HIST-1:0] x_hist_r;
-  tsamp_t   [   X_WIN-1:0] x_win;
+  // Settings of the step a block forms, carried along with the block
+  typedef struct packed {
+    logic                    adapt;
+    logic [4:0]              mu_shift;
+    logic [EQ_TAP_IDX_W-1:0] main_tap;
+    logic [EPOCH_W-1:0]      epoch;
+  } step_ctx_t;
 
-  blk_hdr_t                s1_hdr_r;
-  logic     [   LANES-1:0] s1_checked_r;
-  logic                    s1_locked_r;
-  logic     [   A_WIN-1:0] s1_a_r;
-  y_t       [   LANES-1:0] s1_y_r;
-  tsamp_t   [   X_WIN-1:0] s1_x_r;
-  level_t   [TGT_TAPS-1:0] s1_gpos_r;
-  level_t   [TGT_TAPS-1:0] s1_gneg_r;
+  // -------------------------------------------------------------------------
+  // Bit choice, history and target
+  // -------------------------------------------------------------------------
+  logic      [  A_HIST-1:0] a_hist_r;
+  logic      [   A_WIN-1:0] a_win;
+  tsamp_t    [  X_HIST-1:0] x_hist_r;
+  tsamp_t    [   X_WIN-1:0] x_win;
+
+  blk_hdr_t                 s1_hdr_r;
+  logic      [   LANES-1:0] s1_checked_r;
+  logic                     s1_locked_r;
+  logic      [   A_WIN-1:0] s1_a_r;
+  y_t        [   LANES-1:0] s1_y_r;
+  tsamp_t    [   X_WIN-1:0] s1_x_r;
+  level_t    [TGT_TAPS-1:0] s1_gpos_r;
+  level_t    [TGT_TAPS-1:0] s1_gneg_r;
+  step_ctx_t                s1_step_r;
 
   // Bit k of the window holds a(k - A_HIST). Before the gate's first bit the
   // history reads as bit 0, that is a = -1.
@@ -96,23 +113,35 @@ module wgx_eq_error
     s1_y_r       <= i_align.y;
     s1_x_r       <= x_win;
     for (int j = 0; j < TGT_TAPS; j++) begin
-      s1_gpos_r[j] <= LEVEL_W'(i_target[i_chk.hdr.tag][j]);
-      s1_gneg_r[j] <= -LEVEL_W'(i_target[i_chk.hdr.tag][j]);
+      s1_gpos_r[j] <= LEVEL_W'(i_target[j]);
+      s1_gneg_r[j] <= -LEVEL_W'(i_target[j]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_step_r <= '0;
+    end else begin
+      s1_step_r.adapt    <= i_adapt;
+      s1_step_r.mu_shift <= i_mu_shift;
+      s1_step_r.main_tap <= i_main_tap;
+      s1_step_r.epoch    <= i_epoch;
     end
   end
 
   // -------------------------------------------------------------------------
   // Ideal samples
   // -------------------------------------------------------------------------
-  ysum_t    [LANES-1:0] yhat_sum;
-  yhat_t    [LANES-1:0] yhat_nxt;
+  ysum_t     [LANES-1:0] yhat_sum;
+  yhat_t     [LANES-1:0] yhat_nxt;
 
-  blk_hdr_t             s2_hdr_r;
-  logic     [LANES-1:0] s2_checked_r;
-  logic                 s2_locked_r;
-  y_t       [LANES-1:0] s2_y_r;
-  tsamp_t   [X_WIN-1:0] s2_x_r;
-  yhat_t    [LANES-1:0] s2_yhat_r;
+  blk_hdr_t              s2_hdr_r;
+  logic      [LANES-1:0] s2_checked_r;
+  logic                  s2_locked_r;
+  y_t        [LANES-1:0] s2_y_r;
+  tsamp_t    [X_WIN-1:0] s2_x_r;
+  yhat_t     [LANES-1:0] s2_yhat_r;
+  step_ctx_t             s2_step_r;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -132,9 +161,11 @@ module wgx_eq_error
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_hdr_r <= '0;
+      s2_hdr_r  <= '0;
+      s2_step_r <= '0;
     end else begin
-      s2_hdr_r <= s1_hdr_r;
+      s2_hdr_r  <= s1_hdr_r;
+      s2_step_r <= s1_step_r;
     end
   end
 
@@ -149,10 +180,11 @@ module wgx_eq_error
   // -------------------------------------------------------------------------
   // Error
   // -------------------------------------------------------------------------
-  esum_t  [LANES-1:0] err_diff;
-  eblk_t              err_nxt;
-  eblk_t              err_r;
-  tsamp_t [X_WIN-1:0] s3_x_r;
+  esum_t     [LANES-1:0] err_diff;
+  eblk_t                 err_nxt;
+  eblk_t                 err_r;
+  tsamp_t    [X_WIN-1:0] s3_x_r;
+  step_ctx_t             s3_step_r;
 
   always_comb begin
     err_nxt         = '0;
@@ -176,9 +208,11 @@ module wgx_eq_error
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_r <= '0;
+      err_r     <= '0;
+      s3_step_r <= '0;
     end else begin
-      err_r <= err_nxt;
+      err_r     <= err_nxt;
+      s3_step_r <= s2_step_r;
     end
   end
 
@@ -191,14 +225,14 @@ module wgx_eq_error
   // -------------------------------------------------------------------------
   // Gradient, the lane sum of -sign(e(k)) * x(k - i)
   // -------------------------------------------------------------------------
-  term_t [EQ_TAPS-1:0][ LANES-1:0] term;
-  pair_t [EQ_TAPS-1:0][ PAIRS-1:0] pair_r;
-  logic                            pair_valid_r;
-  logic                            pair_tag_r;
-  logic  [EQ_TAPS-1:0][GRAD_W-1:0] grad_nxt;
-  logic  [EQ_TAPS-1:0][GRAD_W-1:0] grad_r;
-  logic                            grad_valid_r;
-  logic                            grad_tag_r;
+  term_t     [EQ_TAPS-1:0][ LANES-1:0] term;
+  pair_t     [EQ_TAPS-1:0][ PAIRS-1:0] pair_r;
+  logic                                pair_valid_r;
+  step_ctx_t                           pair_step_r;
+  logic      [EQ_TAPS-1:0][GRAD_W-1:0] grad_nxt;
+  logic      [EQ_TAPS-1:0][GRAD_W-1:0] grad_r;
+  logic                                grad_valid_r;
+  step_ctx_t                           grad_step_r;
 
   // Lanes past count carry a zero error and add nothing
   always_comb begin
@@ -239,20 +273,23 @@ module wgx_eq_error
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pair_valid_r <= 1'b0;
-      pair_tag_r   <= 1'b0;
+      pair_step_r  <= '0;
       grad_valid_r <= 1'b0;
-      grad_tag_r   <= 1'b0;
+      grad_step_r  <= '0;
     end else begin
       pair_valid_r <= err_r.hdr.valid;
-      pair_tag_r   <= err_r.hdr.tag;
+      pair_step_r  <= s3_step_r;
       grad_valid_r <= pair_valid_r;
-      grad_tag_r   <= pair_tag_r;
+      grad_step_r  <= pair_step_r;
     end
   end
 
-  assign o_grad_valid = grad_valid_r;
-  assign o_grad_tag   = grad_tag_r;
-  assign o_grad       = grad_r;
+  assign o_grad_valid    = grad_valid_r;
+  assign o_grad_adapt    = grad_step_r.adapt;
+  assign o_grad_mu_shift = grad_step_r.mu_shift;
+  assign o_grad_main_tap = grad_step_r.main_tap;
+  assign o_grad_epoch    = grad_step_r.epoch;
+  assign o_grad          = grad_r;
 
   // -------------------------------------------------------------------------
   // Assertions

@@ -5,22 +5,23 @@
 module wgx_eq_lms
   import wgx_pkg::*;
 #(
-    parameter int GRAD_W = TS_W + $clog2(LANES) + 1,
-    parameter int FRAC_W = 16
+    parameter int GRAD_W  = TS_W + $clog2(LANES) + 1,
+    parameter int FRAC_W  = 16,
+    parameter int EPOCH_W = 4
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_first,
-    input  logic                                 i_first_tag,
-    input  logic                                 i_load,
-    input  tap_t [EQ_TAPS-1:0]                   i_load_taps,
-    input  logic                                 i_grad_valid,
-    input  logic                                 i_grad_tag,
-    input  logic [EQ_TAPS-1:0][      GRAD_W-1:0] i_grad,
-    input  logic [        1:0]                   i_adapt,
-    input  logic [        1:0][             4:0] i_mu_shift,
-    input  logic [        1:0][EQ_TAP_IDX_W-1:0] i_main_tap,
-    output tap_t [EQ_TAPS-1:0]                   o_taps
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_first,
+    input  logic                                i_load,
+    input  tap_t [     EQ_TAPS-1:0]             i_load_taps,
+    input  logic [     EPOCH_W-1:0]             i_epoch,
+    input  logic                                i_grad_valid,
+    input  logic                                i_grad_adapt,
+    input  logic [             4:0]             i_grad_mu_shift,
+    input  logic [EQ_TAP_IDX_W-1:0]             i_grad_main_tap,
+    input  logic [     EPOCH_W-1:0]             i_grad_epoch,
+    input  logic [     EQ_TAPS-1:0][GRAD_W-1:0] i_grad,
+    output tap_t [     EQ_TAPS-1:0]             o_taps
 );
 
   localparam int ACC_W = TAP_W + FRAC_W;
@@ -45,9 +46,7 @@ module wgx_eq_lms
   step_t  [EQ_TAPS-1:0] step_nxt;
   step_t  [EQ_TAPS-1:0] step_r;
   logic   [EQ_TAPS-1:0] apply_r;
-  logic                 step_tag_r;
-  logic                 gate_tag_r;
-  logic                 gate_loaded_r;
+  logic   [EPOCH_W-1:0] step_epoch_r;
   logic                 discard;
 
   // -------------------------------------------------------------------------
@@ -57,7 +56,7 @@ module wgx_eq_lms
   // accumulator add short. Any step the clamp changes saturates the tap anyway.
   always_comb begin
     for (int i = 0; i < EQ_TAPS; i++) begin
-      delta[i] = (DELTA_W'($signed(i_grad[i])) <<< FRAC_W) >>> i_mu_shift[i_grad_tag];
+      delta[i] = (DELTA_W'($signed(i_grad[i])) <<< FRAC_W) >>> i_grad_mu_shift;
       if (delta[i][DELTA_W-1:CLAMP_W-1] == '0 || delta[i][DELTA_W-1:CLAMP_W-1] == '1) begin
         step_nxt[i] = delta[i][CLAMP_W-1:0];
       end else begin
@@ -72,32 +71,23 @@ module wgx_eq_lms
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      apply_r    <= '0;
-      step_tag_r <= 1'b0;
+      apply_r      <= '0;
+      step_epoch_r <= '0;
     end else begin
-      step_tag_r <= i_grad_tag;
+      step_epoch_r <= i_grad_epoch;
       for (int i = 0; i < EQ_TAPS; i++) begin
-        apply_r[i] <= i_grad_valid && i_adapt[i_grad_tag] && (EQ_TAP_IDX_W'(i) != i_main_tap[i_grad_tag]);
+        apply_r[i] <= i_grad_valid && i_grad_adapt && (EQ_TAP_IDX_W'(i) != i_grad_main_tap);
       end
     end
   end
 
   // -------------------------------------------------------------------------
-  // Gate at the filter
+  // Steps of gates before the last load
   // -------------------------------------------------------------------------
-  // After a load, steps of blocks from the gate before it are dropped. Without
-  // a load the taps carry over, and so do those steps.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gate_tag_r    <= 1'b0;
-      gate_loaded_r <= 1'b0;
-    end else if (i_first) begin
-      gate_tag_r    <= i_first_tag;
-      gate_loaded_r <= i_load;
-    end
-  end
-
-  assign discard = gate_loaded_r && (step_tag_r != gate_tag_r);
+  // A load at the filter moves i_epoch on, and steps of gates that entered
+  // before it are dropped. Without a load the taps carry over, and so do
+  // those steps.
+  assign discard = (step_epoch_r != i_epoch);
 
   // -------------------------------------------------------------------------
   // Tap accumulators

@@ -10,7 +10,6 @@ module wgx_eq_pred
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  logic                  i_first,
-    input  logic                  i_first_tag,
     input  logic                  i_load,
     input  np_tap_t   [      1:0] i_load_taps,
     input  det_mode_e             i_det_mode,
@@ -34,6 +33,9 @@ module wgx_eq_pred
   localparam int CLAMP_W = ACC_W + 1;
   localparam int NEXT_W = ACC_W + 2;
   localparam int ROWS = 5;
+  localparam int EPOCH_W = 4;
+  localparam int CTX_DEPTH = 8;
+  localparam int FILL_W = $clog2(CTX_DEPTH + 1);
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
@@ -47,58 +49,118 @@ module wgx_eq_pred
   localparam step_t CLAMP_MAX = {1'b0, {(CLAMP_W - 1) {1'b1}}};
   localparam step_t CLAMP_MIN = {1'b1, {(CLAMP_W - 1) {1'b0}}};
 
-  // Context of a gate, copied per tag at its first block at the filter
+  // Context of a gate, queued at its first block at the filter
   typedef struct packed {
-    logic       np;
-    logic       adapt;
-    logic [4:0] mu_shift;
+    logic                np;
+    logic                adapt;
+    logic [4:0]          mu_shift;
+    logic                load;
+    np_tap_t [ORDER-1:0] load_taps;
+    logic [EPOCH_W-1:0]  epoch;
   } pred_ctx_t;
 
   // -------------------------------------------------------------------------
-  // Gate contexts and tap sets
+  // Gate contexts at the filter
   // -------------------------------------------------------------------------
-  // Two tap sets. A gate that loads takes the set that the gate before it
-  // does not use, so the tail of that gate, still in the error stage, keeps
-  // its own taps. A gate that does not load shares the set of the gate
-  // before it. A load toggles its set's generation, and a step that carries
-  // an older generation is dropped.
-  pred_ctx_t [1:0]            ctx_r;
-  logic      [1:0]            map_r;
-  logic      [1:0]            gen_r;
-  acc_t      [1:0][ORDER-1:0] acc_r;
-  logic      [1:0]            shown_r;
-  logic                       load_set;
-  logic                       first_set;
+  // The epoch counts loads. Every gate carries the epoch after its own load,
+  // so gates that share the taps carry the same epoch.
+  logic      [EPOCH_W-1:0] epoch_r;
+  logic      [EPOCH_W-1:0] epoch_nxt;
+  pred_ctx_t               push_ctx;
+  logic                    queue_ready;
+  logic                    queue_valid;
+  pred_ctx_t               queue_head;
+  logic      [ FILL_W-1:0] queue_count;
+  logic                    err_first;
+  logic                    take;
+  np_tap_t   [  ORDER-1:0] pend_taps_r;
 
-  assign load_set  = !map_r[!i_first_tag];
-  assign first_set = i_load ? load_set : map_r[!i_first_tag];
+  assign epoch_nxt = (i_first && i_load) ? epoch_r + 1'b1 : epoch_r;
+
+  always_comb begin
+    push_ctx           = '0;
+    push_ctx.np        = (i_det_mode == DET_NP);
+    push_ctx.adapt     = (i_det_mode == DET_NP) && i_adapt && !i_freeze;
+    push_ctx.mu_shift  = i_mu_shift;
+    push_ctx.load      = i_load;
+    push_ctx.load_taps = i_load_taps;
+    push_ctx.epoch     = epoch_nxt;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctx_r   <= '0;
-      map_r   <= '0;
-      gen_r   <= '0;
-      shown_r <= '0;
+      epoch_r     <= '0;
+      pend_taps_r <= '0;
     end else begin
-      shown_r[1] <= shown_r[0];
-      if (i_first) begin
-        ctx_r[i_first_tag].np       <= (i_det_mode == DET_NP);
-        ctx_r[i_first_tag].adapt    <= (i_det_mode == DET_NP) && i_adapt && !i_freeze;
-        ctx_r[i_first_tag].mu_shift <= i_mu_shift;
-        map_r[i_first_tag]          <= first_set;
-        shown_r[0]                  <= first_set;
-        if (i_load) begin
-          gen_r[load_set] <= !gen_r[load_set];
-        end
+      epoch_r <= epoch_nxt;
+      if (i_first && i_load) begin
+        pend_taps_r <= i_load_taps;
       end
     end
   end
 
+  // Up to eight gates lie between the filter and the error stage
+  wgx_fifo #(
+      .WIDTH($bits(pred_ctx_t)),
+      .DEPTH(CTX_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_first),
+      .o_ready(queue_ready),
+      .i_data (push_ctx),
+      .o_valid(queue_valid),
+      .i_ready(take),
+      .o_data (queue_head),
+      .o_count(queue_count)
+  );
+
+  // -------------------------------------------------------------------------
+  // Gate context and taps at the error stage
+  // -------------------------------------------------------------------------
+  // One tap set serves the error stage. A loading gate loads it when its
+  // first block reaches the error stage, and the steps still in flight from
+  // the gates before it carry an older epoch and are dropped.
+  logic                  err_load;
+  pred_ctx_t             blk_ctx;
+  pred_ctx_t             err_ctx_r;
+  acc_t      [ORDER-1:0] acc_r;
+
+  assign err_first = i_err_hdr.valid && i_err_hdr.first;
+  assign take      = err_first && queue_valid;
+  assign err_load  = take && queue_head.load;
+  assign blk_ctx   = take ? queue_head : err_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_ctx_r <= '0;
+    end else begin
+      err_ctx_r <= blk_ctx;
+    end
+  end
+
   // The detector sees a loaded set from the cycle in which the gate's first
-  // block leaves the filter.
+  // block leaves the filter until the error stage has loaded it too. Until
+  // then the error stage still adapts the taps of the gates before it.
+  logic                pend;
+  logic                show_pend_r;
+  np_tap_t [ORDER-1:0] show_taps_r;
+
+  assign pend = (epoch_r != err_ctx_r.epoch);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      show_pend_r <= 1'b0;
+      show_taps_r <= '0;
+    end else begin
+      show_pend_r <= pend;
+      show_taps_r <= pend_taps_r;
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < ORDER; i++) begin
-      o_taps[i] = acc_r[shown_r[1]][i][ACC_W-1-:NP_TAP_W];
+      o_taps[i] = show_pend_r ? show_taps_r[i] : acc_r[i][ACC_W-1-:NP_TAP_W];
     end
   end
 
@@ -106,13 +168,12 @@ module wgx_eq_pred
   // Stage 0: error window and products
   // -------------------------------------------------------------------------
   // Lane k of the window holds e(k - ORDER), zero before the gate's first.
-  err_t      [E_WIN-1:0]      e_win;
-  err_t      [ORDER-1:0]      e_hist_r;
-  pred_ctx_t                  blk_ctx;
-  logic                       blk_set;
-  np_tap_t   [ORDER-1:0]      blk_taps;
-  np_tap_t   [ORDER-1:0]      inv_taps;
-  word_t     [LANES-1:0][3:0] prod;
+  err_t    [E_WIN-1:0]      e_win;
+  err_t    [ORDER-1:0]      e_hist_r;
+  np_tap_t [ORDER-1:0]      src_taps;
+  np_tap_t [ORDER-1:0]      blk_taps;
+  np_tap_t [ORDER-1:0]      inv_taps;
+  word_t   [LANES-1:0][3:0] prod;
 
   always_comb begin
     for (int m = 0; m < ORDER; m++) begin
@@ -121,10 +182,9 @@ module wgx_eq_pred
     for (int k = 0; k < LANES; k++) begin
       e_win[ORDER+k] = i_err_error[k];
     end
-    blk_ctx = ctx_r[i_err_hdr.tag];
-    blk_set = map_r[i_err_hdr.tag];
     for (int i = 0; i < ORDER; i++) begin
-      blk_taps[i] = blk_ctx.np ? acc_r[blk_set][i][ACC_W-1-:NP_TAP_W] : '0;
+      src_taps[i] = err_load ? queue_head.load_taps[i] : acc_r[i][ACC_W-1-:NP_TAP_W];
+      blk_taps[i] = blk_ctx.np ? src_taps[i] : '0;
       inv_taps[i] = ~blk_taps[i];
     end
   end
@@ -155,14 +215,13 @@ module wgx_eq_pred
     end
   end
 
-  blk_hdr_t                       s1_hdr_r;
-  logic     [LANES-1:0]           s1_checked_r;
-  logic                           s1_adapt_r;
-  logic     [      4:0]           s1_mu_r;
-  logic                           s1_set_r;
-  logic                           s1_gen_r;
-  err_t     [E_WIN-1:0]           s1_e_r;
-  word_t    [LANES-1:0][ROWS-1:0] s1_rows_r;
+  blk_hdr_t                         s1_hdr_r;
+  logic     [  LANES-1:0]           s1_checked_r;
+  logic                             s1_adapt_r;
+  logic     [        4:0]           s1_mu_r;
+  logic     [EPOCH_W-1:0]           s1_epoch_r;
+  err_t     [  E_WIN-1:0]           s1_e_r;
+  word_t    [  LANES-1:0][ROWS-1:0] s1_rows_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -176,8 +235,7 @@ module wgx_eq_pred
     s1_checked_r <= i_err_checked;
     s1_adapt_r   <= blk_ctx.adapt;
     s1_mu_r      <= blk_ctx.mu_shift;
-    s1_set_r     <= blk_set;
-    s1_gen_r     <= gen_r[blk_set];
+    s1_epoch_r   <= blk_ctx.epoch;
     s1_e_r       <= e_win;
     for (int k = 0; k < LANES; k++) begin
       s1_rows_r[k][0] <= U_W'($signed({i_err_error[k], {NP_TAP_FRAC_W{1'b1}}}));
@@ -218,12 +276,11 @@ module wgx_eq_pred
     assign eps_nxt[k] = (COUNT_W'(k) < s1_hdr_r.count) ? eps_t'(u[k][U_W-1:NP_TAP_FRAC_W]) : '0;
   end
 
-  pblk_t             s2_r;
-  logic              s2_adapt_r;
-  logic  [      4:0] s2_mu_r;
-  logic              s2_set_r;
-  logic              s2_gen_r;
-  err_t  [E_WIN-1:0] s2_e_r;
+  pblk_t               s2_r;
+  logic                s2_adapt_r;
+  logic  [        4:0] s2_mu_r;
+  logic  [EPOCH_W-1:0] s2_epoch_r;
+  err_t  [  E_WIN-1:0] s2_e_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -238,8 +295,7 @@ module wgx_eq_pred
   always_ff @(posedge i_clk) begin
     s2_adapt_r <= s1_adapt_r;
     s2_mu_r    <= s1_mu_r;
-    s2_set_r <= s1_set_r;
-    s2_gen_r <= s1_gen_r;
+    s2_epoch_r <= s1_epoch_r;
     s2_e_r   <= s1_e_r;
   end
 
@@ -288,11 +344,10 @@ module wgx_eq_pred
     );
   end
 
-  grad_t [ORDER-1:0] grad_r;
-  logic              grad_valid_r;
-  logic  [      4:0] grad_mu_r;
-  logic              grad_set_r;
-  logic              grad_gen_r;
+  grad_t [  ORDER-1:0] grad_r;
+  logic                grad_valid_r;
+  logic  [        4:0] grad_mu_r;
+  logic  [EPOCH_W-1:0] grad_epoch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -303,10 +358,9 @@ module wgx_eq_pred
   end
 
   always_ff @(posedge i_clk) begin
-    grad_r     <= grad_nxt;
-    grad_mu_r  <= s2_mu_r;
-    grad_set_r <= s2_set_r;
-    grad_gen_r <= s2_gen_r;
+    grad_r       <= grad_nxt;
+    grad_mu_r    <= s2_mu_r;
+    grad_epoch_r <= s2_epoch_r;
   end
 
   // -------------------------------------------------------------------------
@@ -314,12 +368,11 @@ module wgx_eq_pred
   // -------------------------------------------------------------------------
   // A step is clamped to one bit more than the accumulator, which keeps the
   // accumulator add short. Any step the clamp changes saturates the tap anyway.
-  delta_t [ORDER-1:0] delta;
-  step_t  [ORDER-1:0] step_nxt;
-  step_t  [ORDER-1:0] step_r;
-  logic               step_valid_r;
-  logic               step_set_r;
-  logic               step_gen_r;
+  delta_t [  ORDER-1:0] delta;
+  step_t  [  ORDER-1:0] step_nxt;
+  step_t  [  ORDER-1:0] step_r;
+  logic                 step_valid_r;
+  logic   [EPOCH_W-1:0] step_epoch_r;
 
   always_comb begin
     for (int i = 0; i < ORDER; i++) begin
@@ -341,54 +394,43 @@ module wgx_eq_pred
   end
 
   always_ff @(posedge i_clk) begin
-    step_r     <= step_nxt;
-    step_set_r <= grad_set_r;
-    step_gen_r <= grad_gen_r;
+    step_r       <= step_nxt;
+    step_epoch_r <= grad_epoch_r;
   end
 
   // -------------------------------------------------------------------------
   // Stage 4: tap accumulators
   // -------------------------------------------------------------------------
-  // A load wins over a step to the same set in its cycle, and steps aimed at
-  // the set before that load are dropped after it. Both sets are summed and
-  // the step's set picks the result, so the set select stays out of the
-  // adder's path.
-  logic                   apply;
-  next_t [1:0][ORDER-1:0] acc_sum;
-  acc_t  [1:0][ORDER-1:0] acc_nxt;
+  // A load wins over a step in its cycle, and steps of the gates before that
+  // load are dropped after it.
+  logic              apply;
+  next_t [ORDER-1:0] acc_sum;
+  acc_t  [ORDER-1:0] acc_nxt;
 
-  assign apply = step_valid_r && (step_gen_r == gen_r[step_set_r]) &&
-                 !(i_first && i_load && (load_set == step_set_r));
+  assign apply = step_valid_r && (step_epoch_r == err_ctx_r.epoch) && !err_load;
 
-  for (genvar s = 0; s < 2; s++) begin : g_set
-    for (genvar i = 0; i < ORDER; i++) begin : g_tap
-      wgx_add_fast #(
-          .WIDTH(NEXT_W)
-      ) u_acc_sum (
-          .i_a    (NEXT_W'(acc_r[s][i])),
-          .i_b    (NEXT_W'(step_r[i])),
-          .i_carry(1'b0),
-          .o_sum  (acc_sum[s][i])
-      );
-    end
+  for (genvar i = 0; i < ORDER; i++) begin : g_acc
+    wgx_add_fast #(
+        .WIDTH(NEXT_W)
+    ) u_acc_sum (
+        .i_a    (NEXT_W'(acc_r[i])),
+        .i_b    (NEXT_W'(step_r[i])),
+        .i_carry(1'b0),
+        .o_sum  (acc_sum[i])
+    );
   end
 
   always_comb begin
     acc_nxt = acc_r;
-    for (int s = 0; s < 2; s++) begin
-      for (int i = 0; i < ORDER; i++) begin
-        if (apply && step_set_r == 1'(s)) begin
-          if (acc_sum[s][i][NEXT_W-1:ACC_W-1] == '0 || acc_sum[s][i][NEXT_W-1:ACC_W-1] == '1) begin
-            acc_nxt[s][i] = acc_sum[s][i][ACC_W-1:0];
-          end else begin
-            acc_nxt[s][i] = acc_sum[s][i][NEXT_W-1] ? ACC_MIN : ACC_MAX;
-          end
+    for (int i = 0; i < ORDER; i++) begin
+      if (err_load) begin
+        acc_nxt[i] = {queue_head.load_taps[i], FRAC_W'(0)};
+      end else if (apply) begin
+        if (acc_sum[i][NEXT_W-1:ACC_W-1] == '0 || acc_sum[i][NEXT_W-1:ACC_W-1] == '1) begin
+          acc_nxt[i] = acc_sum[i][ACC_W-1:0];
+        end else begin
+          acc_nxt[i] = acc_sum[i][NEXT_W-1] ? ACC_MIN : ACC_MAX;
         end
-      end
-    end
-    if (i_first && i_load) begin
-      for (int i = 0; i < ORDER; i++) begin
-        acc_nxt[load_set][i] = {i_load_taps[i], FRAC_W'(0)};
       end
     end
   end
@@ -405,6 +447,8 @@ module wgx_eq_pred
   // Assertions
   // -------------------------------------------------------------------------
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load || i_first);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_first || queue_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !err_first || queue_count != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_first || !$isunknown(i_load));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_err_hdr.valid || i_err_hdr.count <= COUNT_W'(LANES));

@@ -18,45 +18,106 @@ module wgx_equalizer
 );
 
   localparam int GRAD_W = TS_W + $clog2(LANES) + 1;
+  localparam int EPOCH_W = 4;
+  localparam int CTX_DEPTH = 8;
+  localparam int FILL_W = $clog2(CTX_DEPTH + 1);
 
-  logic                                   first;
-  logic                                   load;
-  tap_t   [EQ_TAPS-1:0]                   taps;
-  tap_t   [EQ_TAPS-1:0]                   fir_taps;
+  // Context of a gate for the error stage and the steps it forms
+  typedef struct packed {
+    tgt_t [TGT_TAPS-1:0]     target;
+    logic                    adapt;
+    logic [4:0]              mu_shift;
+    logic [EQ_TAP_IDX_W-1:0] main_tap;
+    logic [EPOCH_W-1:0]      epoch;
+  } err_ctx_t;
 
-  tgt_t   [        1:0][    TGT_TAPS-1:0] target_r;
-  logic   [        1:0]                   adapt_r;
-  logic   [        1:0][             4:0] mu_shift_r;
-  logic   [        1:0][EQ_TAP_IDX_W-1:0] main_tap_r;
+  logic                                    first;
+  logic                                    load;
+  tap_t     [     EQ_TAPS-1:0]             taps;
+  tap_t     [     EQ_TAPS-1:0]             fir_taps;
 
-  yblk_t                                  y;
-  tsamp_t [  LANES-1:0]                   x;
-  tsamp_t [  LANES-1:0]                   offs;
-  ablk_t                                  entry;
-  ablk_t                                  align;
+  logic     [     EPOCH_W-1:0]             epoch_r;
+  logic     [     EPOCH_W-1:0]             epoch_nxt;
+  err_ctx_t                                push_ctx;
+  logic                                    queue_ready;
+  logic                                    queue_valid;
+  err_ctx_t                                queue_head;
+  logic     [      FILL_W-1:0]             queue_count;
+  logic                                    chk_first;
+  logic                                    take;
+  err_ctx_t                                chk_ctx_r;
+  err_ctx_t                                chk_ctx;
 
-  logic                                   grad_valid;
-  logic                                   grad_tag;
-  logic   [EQ_TAPS-1:0][      GRAD_W-1:0] grad;
-  eblk_t                                  err;
+  yblk_t                                   y;
+  tsamp_t   [       LANES-1:0]             x;
+  tsamp_t   [       LANES-1:0]             offs;
+  ablk_t                                   entry;
+  ablk_t                                   align;
+
+  logic                                    grad_valid;
+  logic                                    grad_adapt;
+  logic     [             4:0]             grad_mu_shift;
+  logic     [EQ_TAP_IDX_W-1:0]             grad_main_tap;
+  logic     [     EPOCH_W-1:0]             grad_epoch;
+  logic     [     EQ_TAPS-1:0][GRAD_W-1:0] grad;
+  eblk_t                                   err;
 
   // -------------------------------------------------------------------------
-  // Gate context copies
+  // Load epoch at the filter
   // -------------------------------------------------------------------------
-  assign first = i_blk.hdr.valid && i_blk.hdr.first;
-  assign load  = first && (i_ctx.cmd_first || !(i_ctx.measure || i_ctx.average));
+  // The epoch counts loads. A step whose gate carries an older epoch than the
+  // filter belongs to a gate before the last load and is dropped.
+  assign first     = i_blk.hdr.valid && i_blk.hdr.first;
+  assign load      = first && (i_ctx.cmd_first || !(i_ctx.measure || i_ctx.average));
+  assign epoch_nxt = load ? epoch_r + 1'b1 : epoch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      target_r   <= '0;
-      adapt_r    <= '0;
-      mu_shift_r <= '0;
-      main_tap_r <= '0;
-    end else if (first) begin
-      target_r[i_blk.hdr.tag] <= i_ctx.target;
-      adapt_r[i_blk.hdr.tag]    <= i_ctx.eq_adapt && !i_ctx.setup.eq_freeze;
-      mu_shift_r[i_blk.hdr.tag] <= i_ctx.setup.mu_shift;
-      main_tap_r[i_blk.hdr.tag] <= i_ctx.setup.main_tap;
+      epoch_r <= '0;
+    end else begin
+      epoch_r <= epoch_nxt;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Gate context queue
+  // -------------------------------------------------------------------------
+  // Gates rising 40 cycles apart put up to eight gates between the filter and
+  // the error stage, so each gate's context waits in order for its first
+  // block to reach the error stage.
+  always_comb begin
+    push_ctx          = '0;
+    push_ctx.target   = i_ctx.target;
+    push_ctx.adapt    = i_ctx.eq_adapt && !i_ctx.setup.eq_freeze;
+    push_ctx.mu_shift = i_ctx.setup.mu_shift;
+    push_ctx.main_tap = i_ctx.setup.main_tap;
+    push_ctx.epoch    = epoch_nxt;
+  end
+
+  wgx_fifo #(
+      .WIDTH($bits(err_ctx_t)),
+      .DEPTH(CTX_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(first),
+      .o_ready(queue_ready),
+      .i_data (push_ctx),
+      .o_valid(queue_valid),
+      .i_ready(take),
+      .o_data (queue_head),
+      .o_count(queue_count)
+  );
+
+  assign chk_first = i_chk.hdr.valid && i_chk.hdr.first;
+  assign take    = chk_first && queue_valid;
+  assign chk_ctx = take ? queue_head : chk_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_ctx_r <= '0;
+    end else begin
+      chk_ctx_r <= chk_ctx;
     end
   end
 
@@ -115,35 +176,44 @@ module wgx_equalizer
   // Error stage and adaptation
   // -------------------------------------------------------------------------
   wgx_eq_error #(
-      .GRAD_W(GRAD_W)
+      .GRAD_W (GRAD_W),
+      .EPOCH_W(EPOCH_W)
   ) u_error (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_chk       (i_chk),
-      .i_align     (align),
-      .i_target    (target_r),
-      .o_err       (err),
-      .o_grad_valid(grad_valid),
-      .o_grad_tag  (grad_tag),
-      .o_grad      (grad)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_chk          (i_chk),
+      .i_align        (align),
+      .i_target       (chk_ctx.target),
+      .i_adapt        (chk_ctx.adapt),
+      .i_mu_shift     (chk_ctx.mu_shift),
+      .i_main_tap     (chk_ctx.main_tap),
+      .i_epoch        (chk_ctx.epoch),
+      .o_err          (err),
+      .o_grad_valid   (grad_valid),
+      .o_grad_adapt   (grad_adapt),
+      .o_grad_mu_shift(grad_mu_shift),
+      .o_grad_main_tap(grad_main_tap),
+      .o_grad_epoch   (grad_epoch),
+      .o_grad         (grad)
   );
 
   wgx_eq_lms #(
-      .GRAD_W(GRAD_W)
+      .GRAD_W (GRAD_W),
+      .EPOCH_W(EPOCH_W)
   ) u_lms (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_first     (first),
-      .i_first_tag (i_blk.hdr.tag),
-      .i_load      (load),
-      .i_load_taps (i_ctx.setup.eq_taps),
-      .i_grad_valid(grad_valid),
-      .i_grad_tag  (grad_tag),
-      .i_grad      (grad),
-      .i_adapt     (adapt_r),
-      .i_mu_shift  (mu_shift_r),
-      .i_main_tap  (main_tap_r),
-      .o_taps      (taps)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_first        (first),
+      .i_load         (load),
+      .i_load_taps    (i_ctx.setup.eq_taps),
+      .i_epoch        (epoch_r),
+      .i_grad_valid   (grad_valid),
+      .i_grad_adapt   (grad_adapt),
+      .i_grad_mu_shift(grad_mu_shift),
+      .i_grad_main_tap(grad_main_tap),
+      .i_grad_epoch   (grad_epoch),
+      .i_grad         (grad),
+      .o_taps         (taps)
   );
 
   assign o_err = err;
@@ -155,7 +225,6 @@ module wgx_equalizer
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_first      (first),
-      .i_first_tag  (i_blk.hdr.tag),
       .i_load       (load),
       .i_load_taps  (i_ctx.setup.np_taps),
       .i_det_mode   (i_ctx.det_mode),
@@ -172,31 +241,8 @@ module wgx_equalizer
   // -------------------------------------------------------------------------
   // Assertions
   // -------------------------------------------------------------------------
-  // A tag's context copy is in use from the gate's first block at the filter
-  // until the step of its last block is scaled, two cycles after o_err. The
-  // next gate of that tag must not arrive before.
-  logic [1:0] tag_busy_r;
-  logic [1:0] last_out_r;
-  logic [1:0] last_tag_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tag_busy_r <= '0;
-      last_out_r <= '0;
-      last_tag_r <= '0;
-    end else begin
-      last_out_r <= {last_out_r[0], o_err.hdr.valid && o_err.hdr.last};
-      last_tag_r <= {last_tag_r[0], o_err.hdr.tag};
-      if (last_out_r[1]) begin
-        tag_busy_r[last_tag_r[1]] <= 1'b0;
-      end
-      if (first) begin
-        tag_busy_r[i_blk.hdr.tag] <= 1'b1;
-      end
-    end
-  end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first || !tag_busy_r[i_blk.hdr.tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first || queue_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !chk_first || queue_count != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !first || !$isunknown(
       i_ctx.setup.eq_taps
   ));

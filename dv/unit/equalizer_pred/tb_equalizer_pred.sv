@@ -13,7 +13,6 @@ module tb;
   logic                  clk;
   logic                  rst_n;
   logic                  first;
-  logic                  first_tag;
   logic                  load;
   np_tap_t   [      1:0] load_taps;
   det_mode_e             det_mode;
@@ -44,7 +43,6 @@ module tb;
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_first      (first),
-      .i_first_tag  (first_tag),
       .i_load       (load),
       .i_load_taps  (load_taps),
       .i_det_mode   (det_mode),
@@ -63,7 +61,6 @@ module tb;
   // -------------------------------------------------------------------------
   task automatic drive(logic [159:0] s);
     first       = s[156];
-    first_tag   = s[155];
     load        = s[156] && s[154];
     det_mode    = det_mode_e'(s[153]);
     adapt       = s[152];
