@@ -1100,7 +1100,12 @@ at the first gate of every measure or average command and at every gate that
 no such command owns. LMS adaptation runs in a gate whose eq_adapt is set
 while eq_freeze is clear, eq_adapt being the descriptor's field in gates of a
 measure or average and default_eq_adapt in other gates. The adapted taps
-carry over between the gates of one measure or average command.
+carry over between the gates of one measure or average command. The error of
+a block is formed with the target of its own gate, and its step with that
+gate's eq_adapt, eq_freeze, mu_shift and main_tap, however many gates follow
+it into the filter before it reaches the error stage. A gate that loads the
+taps drops the steps of the gates before it that are still in the error
+stage.
 
 The detector is a maximum-likelihood sequence detector for the target over
 sliding windows of 128 bits, deciding 64 bits per window. Its output block
@@ -1155,9 +1160,10 @@ when the error stage forms it. A block's step is in force for the blocks
 that the error stage forms from the fifth cycle after it on, so a block sees
 the steps of every block formed at least five cycles before it, and blocks
 that follow each other closely see the steps of their predecessors late. A
-gate that loads the taps leaves the taps of the gate before it to that
-gate's blocks still in the error stage, and their steps never reach the
-loaded taps.
+gate that loads the taps leaves the taps of the gates before it to their
+blocks still in the error stage, and their steps never reach the loaded
+taps. The mode, np_adapt, np_freeze and np_mu_shift of a block are those of
+its own gate.
 PRED_ERR sums eps(k)^2 over the checked bits of measured gates, with eps(k)
 formed from the taps of its block. In gates of ML mode eps(k) = e(k), so
 PRED_ERR adds what MSE adds. The record of a measure carries its mode, the
@@ -1263,7 +1269,7 @@ Field    Width  Meaning
 valid    1      The block is present in this cycle
 first    1      First block of a gate
 last     1      Last block of a gate
-tag      1      Toggles with every gate, selects the unit's context copy
+tag      1      Toggles with every gate
 count    4      Valid lanes, 0 to 8, in lanes 0 to count - 1
 ======== ====== ==============================================================
 
@@ -1271,9 +1277,12 @@ The first gate after reset has tag 0. Lane 0 is the earliest. count is 8 except 
 holds 0 to 7 samples. A last block with count 0 carries no samples and only
 closes the gate. Blocks of one gate are consecutive and never interleave with
 another gate's. A unit changes its per-gate state when the block marked first
-reaches it, never on i_read_gate. Units whose pipeline can hold two gates at
-once (equalizer error stage, detector, checker, statistics) keep two context
-copies selected by the tag.
+reaches it, never on i_read_gate. The detector, checker and statistics,
+whose pipelines can hold two gates at once, keep two context copies selected
+by the tag. Between the equalizer's filter and its error stage lie up to
+eight gates that rise at least 40 cycles apart. The equalizer keeps the
+context of each in order, from the gate's first block at the filter until
+that block reaches the error stage and the noise predictor.
 
 The streams between the units are listed below.
 
