@@ -26,6 +26,7 @@
     bit         adapt_exact;
     int         mu_shift;
     int         main_tap;
+    int         epoch;
   } rec_t;
 
   typedef struct {
@@ -48,6 +49,7 @@
     int        lock_percent;
     bit        channel;
     int        spacing;
+    bit        close;
   } gate_cfg_t;
 
   logic       clk;
@@ -81,8 +83,7 @@
   // Model state of the filter and the error stage
   tap_t       model_taps[EQ_TAPS];
   int         model_acc[EQ_TAPS];
-  int         model_fir_gate = 0;
-  bit         model_fir_loaded = 0;
+  int         model_epoch = 0;
   bit         model_taps_known = 0;
   tsamp_t     model_hist[HIST];
   bit [2:0]   model_a_hist;
@@ -266,18 +267,17 @@
     ctx <= cfg.ctx;
     repeat (3) @(posedge clk);
 
-    // The context copy of this tag is free once the gate two before has
-    // left the error stage. Gates of 4,096 bits always leave it so.
-    while (cycle < tag_free_at[tag]) begin
+    // Unless the gate is a close one, the gate two before has left the
+    // error stage. Gates of 4,096 bits always leave it so.
+    while (!cfg.close && cycle < tag_free_at[tag]) begin
       @(posedge clk);
     end
 
     // Sparse blocks let each update land before the next block, so the
     // model follows the adaptation exactly
     adapt = cfg.ctx.eq_adapt && !cfg.ctx.setup.eq_freeze;
-    model_fir_gate   = gates;
-    model_fir_loaded = loads(cfg.ctx);
     if (loads(cfg.ctx)) begin
+      model_epoch++;
       for (int i = 0; i < EQ_TAPS; i++) begin
         model_acc[i] = int'(cfg.ctx.setup.eq_taps[i]) * (1 << FRAC_W);
       end
@@ -334,6 +334,7 @@
       r.adapt_exact = adapt && model_taps_known;
       r.mu_shift    = int'(cfg.ctx.setup.mu_shift);
       r.main_tap    = int'(cfg.ctx.setup.main_tap);
+      r.epoch       = model_epoch;
       for (int i = 0; i < EQ_TAPS; i++) begin
         model_taps[i] = tap_t'(model_acc[i] >>> FRAC_W);
       end
@@ -487,8 +488,8 @@
         for (int m = 0; m < HIST; m++) begin
           model_err_x_hist[m] = xwin[LANES+m];
         end
-        // Steps of an earlier gate are dropped once a later gate has loaded
-        if (r.adapt_exact && !(model_fir_loaded && r.gate != model_fir_gate)) begin
+        // Steps of a gate are dropped once a later gate has loaded
+        if (r.adapt_exact && r.epoch == model_epoch) begin
           lms_update(r, e, xwin);
         end
         r.y_known = 1;
