@@ -6,10 +6,12 @@
 The model applies the predictor rule of the Noise-Predictive Detection
 section to error blocks that arrive with the spacing of a short error stage,
 and keeps the predictor's cycle timing: a gate's first block at the filter
-copies its context and may load a tap set, the detector sees a loaded set two
-cycles later, eps leaves PRED_LATENCY cycles after its error block, and the
-step of a block is in force for error blocks from STEP_LATENCY cycles after
-it.
+queues its context and may load taps, which the detector sees two cycles
+later, the error stage takes the context and any loaded taps with the gate's
+first error block, eps leaves PRED_LATENCY cycles after its error block, and
+the step of a block is in force for error blocks from STEP_LATENCY cycles
+after it. The last gates rise so close together that eight of them wait
+between the filter and the error stage.
 """
 
 import os
@@ -25,11 +27,15 @@ ACC_MIN, ACC_MAX = TAP_MIN << FRAC, ((TAP_MAX + 1) << FRAC) - 1
 E_MIN, E_MAX = -2048, 2047
 PRED_LATENCY = 2
 STEP_LATENCY = 5
+EPOCHS = 16
+QUEUE_DEPTH = 8
 SHOW_LATENCY = 2
 DELAY = 24          # filter to error stage, in cycles, short of the real one
 SPACE = (3, 12)     # cycles between a gate's last error block and the next
-                    # first block at the filter of the same tag, from the
-                    # least the equalizer allows
+                    # first block at the filter of the same tag
+CLOSE_SPACE = (3, 5)  # cycles between first blocks at the filter of close
+                      # gates, which puts up to eight gates in the queue
+CLOSE_GATES = 160
 
 
 def sgn(x):
@@ -71,74 +77,80 @@ def saturate(acc):
 # ---------------------------------------------------------------------------
 class Predictor:
     def __init__(self):
-        self.acc = [[0, 0], [0, 0]]
-        self.gen = [0, 0]
-        self.map = [0, 0]
-        self.ctx = [dict(np=0, adapt=0, mu=0), dict(np=0, adapt=0, mu=0)]
-        self.shown = [0, 0]
+        self.epoch = 0
+        self.pend_taps = [0, 0]
+        self.queue = []
+        self.err_ctx = dict(np=0, adapt=0, mu=0, epoch=0)
+        self.acc = [0, 0]
+        self.show_pend = 0
+        self.show_taps = [0, 0]
         self.hist = [0, 0]
         self.eps_out = {}
         self.steps = {}
         self.applied = 0
         self.dropped = 0
+        self.most_queued = 0
 
-    def taps_of(self, tap_set):
-        return [a >> FRAC for a in self.acc[tap_set]]
+    def taps(self):
+        return [a >> FRAC for a in self.acc]
 
     def output(self, c):
-        return self.taps_of(self.shown[1]), self.eps_out.get(c)
+        taps = self.show_taps if self.show_pend else self.taps()
+        return list(taps), self.eps_out.get(c)
 
     def clock(self, c, filt, err):
-        acc = [list(a) for a in self.acc]
-        gen = list(self.gen)
-        mapping = list(self.map)
-        ctx = [dict(x) for x in self.ctx]
-        shown = [self.shown[0], self.shown[0]]
+        acc = list(self.acc)
+        err_ctx = self.err_ctx
         hist = list(self.hist)
 
-        # error block of this cycle, with the state in force
+        # error block of this cycle, with the context of its own gate
+        head = None
+        if err is not None and err["first"]:
+            head = self.queue.pop(0)
+            err_ctx = dict(np=head["np"], adapt=head["adapt"], mu=head["mu"],
+                           epoch=head["epoch"])
+        load = head is not None and head["load"]
         if err is not None:
-            tag = err["tag"]
-            gctx = self.ctx[tag]
-            tap_set = self.map[tag]
-            taps = self.taps_of(tap_set) if gctx["np"] else [0, 0]
+            source = head["taps"] if load else self.taps()
+            taps = source if err_ctx["np"] else [0, 0]
             window = ([0, 0] if err["first"] else self.hist) + err["error"]
             eps = prediction_error(taps, window, err["count"])
             self.eps_out[c + PRED_LATENCY] = dict(err, eps=eps)
-            if gctx["adapt"]:
-                self.steps[c + STEP_LATENCY - 1] = (tap_set, self.gen[tap_set],
+            if err_ctx["adapt"]:
+                self.steps[c + STEP_LATENCY - 1] = (err_ctx["epoch"],
                                                    tap_step(eps, window, err["count"],
-                                                            gctx["mu"]))
+                                                            err_ctx["mu"]))
             hist = window[LANES:]
 
-        # a load wins over a step to its set, and older steps are dropped
-        load_set = None
-        if filt is not None and filt["load"]:
-            load_set = 1 - self.map[1 - filt["tag"]]
+        # a load wins over a step, and steps of the gates before it are dropped
         step = self.steps.pop(c, None)
         if step is not None:
-            tap_set, step_gen, delta = step
-            if step_gen == self.gen[tap_set] and load_set != tap_set:
-                acc[tap_set] = [saturate(a + d) for a, d in zip(self.acc[tap_set], delta)]
+            step_epoch, delta = step
+            if step_epoch == self.err_ctx["epoch"] and not load:
+                acc = [saturate(a + d) for a, d in zip(self.acc, delta)]
                 self.applied += 1
             else:
                 self.dropped += 1
+        if load:
+            acc = [t << FRAC for t in head["taps"]]
+
+        # the detector sees the last loaded taps until the error stage has them
+        self.show_pend = int(self.epoch != self.err_ctx["epoch"])
+        self.show_taps = list(self.pend_taps)
 
         if filt is not None:
-            tag = filt["tag"]
             np_mode = filt["mode"] == 1
-            ctx[tag] = dict(np=int(np_mode), adapt=int(np_mode and filt["adapt"]
-                                                     and not filt["freeze"]),
-                            mu=filt["mu"])
-            first_set = load_set if load_set is not None else self.map[1 - tag]
-            mapping[tag] = first_set
-            shown[0] = first_set
-            if load_set is not None:
-                gen[load_set] ^= 1
-                acc[load_set] = [t << FRAC for t in filt["taps"]]
+            if filt["load"]:
+                self.epoch = (self.epoch + 1) % EPOCHS
+                self.pend_taps = list(filt["taps"])
+            self.queue.append(dict(np=int(np_mode),
+                                   adapt=int(np_mode and filt["adapt"] and not filt["freeze"]),
+                                   mu=filt["mu"], load=filt["load"], taps=list(filt["taps"]),
+                                   epoch=self.epoch))
+            self.most_queued = max(self.most_queued, len(self.queue))
+            assert len(self.queue) <= QUEUE_DEPTH
 
-        self.acc, self.gen, self.map, self.ctx = acc, gen, mapping, ctx
-        self.shown, self.hist = shown, hist
+        self.acc, self.err_ctx, self.hist = acc, err_ctx, hist
 
 
 # ---------------------------------------------------------------------------
@@ -210,6 +222,41 @@ def plan_gates(rng):
     return gates
 
 
+def plan_close(rng):
+    """Short gates that rise close together, eight of them in flight."""
+    gates = []
+    for _ in range(CLOSE_GATES):
+        load = None
+        if rng.random() < 0.5:
+            load = [rng.choice((rng.randint(TAP_MIN, TAP_MAX), TAP_MIN, TAP_MAX, 0))
+                    for _ in range(ORDER)]
+        gates.append(dict(load=load, mode=rng.choice((0, 1, 1, 1)),
+                          adapt=int(rng.random() < 0.8), freeze=int(rng.random() < 0.1),
+                          mu=rng.choice((0, 1, 2, 4, 8)), blocks=rng.randint(1, 4),
+                          style=rng.choice(("random", "full", "coloured", "alternating")),
+                          dense=True))
+    return gates
+
+
+def place_blocks(rng, err, g, c, tag):
+    """Error blocks of one gate from cycle c on, returns the last one's cycle."""
+    state = [0]
+    for b in range(g["blocks"]):
+        last = b == g["blocks"] - 1
+        count = rng.randint(0, LANES - 1) if last else LANES
+        err[c] = dict(first=int(b == 0), last=int(last), tag=tag, count=count,
+                      checked=rng.getrandbits(LANES),
+                      error=error_lanes(rng, g["style"], count, state))
+        if not last:
+            c += 1 if g["dense"] and rng.random() < 0.9 else rng.randint(2, 9)
+    return c
+
+
+def filter_block(g, tag):
+    return dict(tag=tag, load=g["load"] is not None, taps=g["load"] or [0, 0],
+                mode=g["mode"], adapt=g["adapt"], freeze=g["freeze"], mu=g["mu"])
+
+
 def main(outdir):
     rng = random.Random(SEED)
     gates = plan_gates(rng)
@@ -222,23 +269,28 @@ def main(outdir):
     prev_last = 0
     for g in gates:
         f_cycle = max(f_cycle, last_err[tag] + rng.randint(*SPACE))
-        filt[f_cycle] = dict(tag=tag, load=g["load"] is not None, taps=g["load"] or [0, 0],
-                             mode=g["mode"], adapt=g["adapt"], freeze=g["freeze"], mu=g["mu"])
-        c = max(f_cycle + DELAY, prev_last + 1)
-        state = [0]
-        for b in range(g["blocks"]):
-            last = b == g["blocks"] - 1
-            count = rng.randint(0, LANES - 1) if last else LANES
-            err[c] = dict(first=int(b == 0), last=int(last), tag=tag, count=count,
-                          checked=rng.getrandbits(LANES),
-                          error=error_lanes(rng, g["style"], count, state))
-            if not last:
-                c += 1 if g["dense"] and rng.random() < 0.9 else rng.randint(2, 9)
+        filt[f_cycle] = filter_block(g, tag)
+        c = place_blocks(rng, err, g, max(f_cycle + DELAY, prev_last + 1), tag)
         last_err[tag] = c
         prev_last = c
         # the next gate reaches the filter while this one is still in the
         # error stage, as a gate does after a short gap
         f_cycle = max(f_cycle + 1, c - DELAY + rng.randint(0, DELAY + 4))
+        tag ^= 1
+
+    # close gates draw from their own generator, so the gates above keep
+    # their stimulus. A gate enters only after the gate eight before it has
+    # left the queue.
+    close_rng = random.Random(SEED + 1)
+    firsts = []
+    for g in plan_close(close_rng):
+        if len(firsts) >= QUEUE_DEPTH:
+            f_cycle = max(f_cycle, firsts[-QUEUE_DEPTH] + 1)
+        filt[f_cycle] = filter_block(g, tag)
+        c = max(f_cycle + DELAY, prev_last + 1)
+        firsts.append(c)
+        prev_last = place_blocks(close_rng, err, g, c, tag)
+        f_cycle += close_rng.randint(*CLOSE_SPACE)
         tag ^= 1
     cycles = max(max(err), max(filt)) + 16
 
@@ -256,6 +308,7 @@ def main(outdir):
 
     assert all(seen_max) and all(seen_min), (seen_max, seen_min)
     assert model.applied > 500 and model.dropped > 0, (model.applied, model.dropped)
+    assert model.most_queued == QUEUE_DEPTH, model.most_queued
 
     os.makedirs(outdir, exist_ok=True)
     with open(os.path.join(outdir, "stim.hex"), "w") as f:
@@ -286,8 +339,9 @@ def main(outdir):
             f.write("%08x%040x\n" % (tv, pv))
     with open(os.path.join(outdir, "meta.hex"), "w") as f:
         f.write("%08x\n" % cycles)
-    print("gen: %d gates, %d cycles, %d steps applied, %d dropped, written to %s"
-          % (len(gates), cycles, model.applied, model.dropped, outdir))
+    print("gen: %d gates, %d cycles, %d steps applied, %d dropped, %d gates queued at most, "
+          "written to %s" % (len(gates) + CLOSE_GATES, cycles, model.applied, model.dropped,
+                             model.most_queued, outdir))
 
 
 if __name__ == "__main__":
