@@ -40,12 +40,9 @@ module wgx_eq_pred
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic signed [CLAMP_W-1:0] step_t;
-  typedef logic signed [NEXT_W-1:0] next_t;
   typedef logic [U_W-1:0] word_t;
   typedef logic [GRAD_W-1:0] grad_t;
 
-  localparam acc_t ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
-  localparam acc_t ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
   localparam step_t CLAMP_MAX = {1'b0, {(CLAMP_W - 1) {1'b1}}};
   localparam step_t CLAMP_MIN = {1'b1, {(CLAMP_W - 1) {1'b0}}};
 
@@ -63,7 +60,14 @@ module wgx_eq_pred
   // Gate contexts at the filter
   // -------------------------------------------------------------------------
   // The epoch counts loads. Every gate carries the epoch after its own load,
-  // so gates that share the taps carry the same epoch.
+  // so gates that share the taps carry the same epoch. The gate's start is
+  // registered first, which keeps the filter's load select off this logic.
+  logic                    first_r;
+  logic                    load_r;
+  logic                    np_r;
+  logic                    adapt_r;
+  logic      [        4:0] mu_shift_r;
+  np_tap_t   [  ORDER-1:0] load_taps_r;
   logic      [EPOCH_W-1:0] epoch_r;
   logic      [EPOCH_W-1:0] epoch_nxt;
   pred_ctx_t               push_ctx;
@@ -73,17 +77,36 @@ module wgx_eq_pred
   logic      [ FILL_W-1:0] queue_count;
   logic                    err_first;
   logic                    take;
+  logic                    pop;
+  logic                    head_valid_r;
+  pred_ctx_t               head_r;
   np_tap_t   [  ORDER-1:0] pend_taps_r;
 
-  assign epoch_nxt = (i_first && i_load) ? epoch_r + 1'b1 : epoch_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_r <= 1'b0;
+      load_r  <= 1'b0;
+    end else begin
+      first_r <= i_first;
+      load_r  <= i_first && i_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    np_r        <= (i_det_mode == DET_NP);
+    adapt_r     <= (i_det_mode == DET_NP) && i_adapt && !i_freeze;
+    mu_shift_r  <= i_mu_shift;
+    load_taps_r <= i_load_taps;
+  end
+
+  assign epoch_nxt = load_r ? epoch_r + 1'b1 : epoch_r;
 
   always_comb begin
-    push_ctx           = '0;
-    push_ctx.np        = (i_det_mode == DET_NP);
-    push_ctx.adapt     = (i_det_mode == DET_NP) && i_adapt && !i_freeze;
-    push_ctx.mu_shift  = i_mu_shift;
-    push_ctx.load      = i_load;
-    push_ctx.load_taps = i_load_taps;
+    push_ctx.np        = np_r;
+    push_ctx.adapt     = adapt_r;
+    push_ctx.mu_shift  = mu_shift_r;
+    push_ctx.load      = load_r;
+    push_ctx.load_taps = load_taps_r;
     push_ctx.epoch     = epoch_nxt;
   end
 
@@ -93,8 +116,8 @@ module wgx_eq_pred
       pend_taps_r <= '0;
     end else begin
       epoch_r <= epoch_nxt;
-      if (i_first && i_load) begin
-        pend_taps_r <= i_load_taps;
+      if (load_r) begin
+        pend_taps_r <= load_taps_r;
       end
     end
   end
@@ -106,11 +129,11 @@ module wgx_eq_pred
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_first),
+      .i_valid(first_r),
       .o_ready(queue_ready),
       .i_data (push_ctx),
       .o_valid(queue_valid),
-      .i_ready(take),
+      .i_ready(pop),
       .o_data (queue_head),
       .o_count(queue_count)
   );
@@ -126,10 +149,30 @@ module wgx_eq_pred
   pred_ctx_t             err_ctx_r;
   acc_t      [ORDER-1:0] acc_r;
 
+  // The queue's head is held in a register, so that only a select lies
+  // between the context and the products of the first block.
+  assign pop = queue_valid && (!head_valid_r || take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (pop) begin
+      head_valid_r <= 1'b1;
+    end else if (take) begin
+      head_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      head_r <= queue_head;
+    end
+  end
+
   assign err_first = i_err_hdr.valid && i_err_hdr.first;
-  assign take      = err_first && queue_valid;
-  assign err_load  = take && queue_head.load;
-  assign blk_ctx   = take ? queue_head : err_ctx_r;
+  assign take      = err_first && head_valid_r;
+  assign err_load  = take && head_r.load;
+  assign blk_ctx   = take ? head_r : err_ctx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,28 +182,16 @@ module wgx_eq_pred
     end
   end
 
-  // The detector sees a loaded set from the cycle in which the gate's first
-  // block leaves the filter until the error stage has loaded it too. Until
+  // The detector sees loaded taps from the cycle in which the gate's first
+  // block leaves the filter until the error stage has loaded them too. Until
   // then the error stage still adapts the taps of the gates before it.
-  logic                pend;
-  logic                show_pend_r;
-  np_tap_t [ORDER-1:0] show_taps_r;
+  logic pend;
 
   assign pend = (epoch_r != err_ctx_r.epoch);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      show_pend_r <= 1'b0;
-      show_taps_r <= '0;
-    end else begin
-      show_pend_r <= pend;
-      show_taps_r <= pend_taps_r;
-    end
-  end
-
   always_comb begin
     for (int i = 0; i < ORDER; i++) begin
-      o_taps[i] = show_pend_r ? show_taps_r[i] : acc_r[i][ACC_W-1-:NP_TAP_W];
+      o_taps[i] = pend ? pend_taps_r[i] : acc_r[i][ACC_W-1-:NP_TAP_W];
     end
   end
 
@@ -183,7 +214,7 @@ module wgx_eq_pred
       e_win[ORDER+k] = i_err_error[k];
     end
     for (int i = 0; i < ORDER; i++) begin
-      src_taps[i] = err_load ? queue_head.load_taps[i] : acc_r[i][ACC_W-1-:NP_TAP_W];
+      src_taps[i] = err_load ? head_r.load_taps[i] : acc_r[i][ACC_W-1-:NP_TAP_W];
       blk_taps[i] = blk_ctx.np ? src_taps[i] : '0;
       inv_taps[i] = ~blk_taps[i];
     end
@@ -403,34 +434,32 @@ module wgx_eq_pred
   // -------------------------------------------------------------------------
   // A load wins over a step in its cycle, and steps of the gates before that
   // load are dropped after it.
-  logic              apply;
-  next_t [ORDER-1:0] acc_sum;
-  acc_t  [ORDER-1:0] acc_nxt;
+  logic             apply;
+  acc_t [ORDER-1:0] acc_sum;
+  acc_t [ORDER-1:0] acc_nxt;
 
   assign apply = step_valid_r && (step_epoch_r == err_ctx_r.epoch) && !err_load;
 
   for (genvar i = 0; i < ORDER; i++) begin : g_acc
-    wgx_add_fast #(
-        .WIDTH(NEXT_W)
+    wgx_add_clip #(
+        .WIDTH(NEXT_W),
+        .SHIFT(0),
+        .OUT_W(ACC_W)
     ) u_acc_sum (
-        .i_a    (NEXT_W'(acc_r[i])),
-        .i_b    (NEXT_W'(step_r[i])),
-        .i_carry(1'b0),
-        .o_sum  (acc_sum[i])
+        .i_sum  (NEXT_W'(acc_r[i])),
+        .i_carry(NEXT_W'(step_r[i])),
+        .o_value(acc_sum[i])
     );
   end
 
   always_comb begin
-    acc_nxt = acc_r;
     for (int i = 0; i < ORDER; i++) begin
       if (err_load) begin
-        acc_nxt[i] = {queue_head.load_taps[i], FRAC_W'(0)};
+        acc_nxt[i] = {head_r.load_taps[i], FRAC_W'(0)};
       end else if (apply) begin
-        if (acc_sum[i][NEXT_W-1:ACC_W-1] == '0 || acc_sum[i][NEXT_W-1:ACC_W-1] == '1) begin
-          acc_nxt[i] = acc_sum[i][ACC_W-1:0];
-        end else begin
-          acc_nxt[i] = acc_sum[i][NEXT_W-1] ? ACC_MIN : ACC_MAX;
-        end
+        acc_nxt[i] = acc_sum[i];
+      end else begin
+        acc_nxt[i] = acc_r[i];
       end
     end
   end
@@ -447,8 +476,9 @@ module wgx_eq_pred
   // Assertions
   // -------------------------------------------------------------------------
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load || i_first);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_first || queue_ready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !err_first || queue_count != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first_r || queue_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !err_first || head_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count != '0 |=> head_valid_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_first || !$isunknown(i_load));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_err_hdr.valid || i_err_hdr.count <= COUNT_W'(LANES));

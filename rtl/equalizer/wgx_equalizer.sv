@@ -33,11 +33,18 @@ module wgx_equalizer
 
   logic                                    first;
   logic                                    load;
+  logic                                    loads_r;
+  tap_t     [     EQ_TAPS-1:0]             load_taps_r;
   tap_t     [     EQ_TAPS-1:0]             taps;
   tap_t     [     EQ_TAPS-1:0]             fir_taps;
 
   logic     [     EPOCH_W-1:0]             epoch_r;
   logic     [     EPOCH_W-1:0]             epoch_nxt;
+  logic                                    first_r;
+  tgt_t     [    TGT_TAPS-1:0]             target_r;
+  logic                                    adapt_r;
+  logic     [             4:0]             mu_shift_r;
+  logic     [EQ_TAP_IDX_W-1:0]             main_tap_r;
   err_ctx_t                                push_ctx;
   logic                                    queue_ready;
   logic                                    queue_valid;
@@ -65,10 +72,26 @@ module wgx_equalizer
   // -------------------------------------------------------------------------
   // Load epoch at the filter
   // -------------------------------------------------------------------------
+  // The context is steady for many cycles before a gate's first block
+  // reaches the filter. The load decision and the loaded taps are therefore
+  // taken from registers, which keeps the port delay of the context out of
+  // the path to the filter's products.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loads_r <= 1'b0;
+    end else begin
+      loads_r <= i_ctx.cmd_first || !(i_ctx.measure || i_ctx.average);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    load_taps_r <= i_ctx.setup.eq_taps;
+  end
+
   // The epoch counts loads. A step whose gate carries an older epoch than the
   // filter belongs to a gate before the last load and is dropped.
   assign first     = i_blk.hdr.valid && i_blk.hdr.first;
-  assign load      = first && (i_ctx.cmd_first || !(i_ctx.measure || i_ctx.average));
+  assign load      = first && loads_r;
   assign epoch_nxt = load ? epoch_r + 1'b1 : epoch_r;
 
   always_ff @(posedge i_clk) begin
@@ -84,14 +107,29 @@ module wgx_equalizer
   // -------------------------------------------------------------------------
   // Gates rising 40 cycles apart put up to eight gates between the filter and
   // the error stage, so each gate's context waits in order for its first
-  // block to reach the error stage.
+  // block to reach the error stage. The push follows the first block by a
+  // cycle, which keeps the filter's load select off the queue.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_r <= 1'b0;
+    end else begin
+      first_r <= first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    target_r   <= i_ctx.target;
+    adapt_r    <= i_ctx.eq_adapt && !i_ctx.setup.eq_freeze;
+    mu_shift_r <= i_ctx.setup.mu_shift;
+    main_tap_r <= i_ctx.setup.main_tap;
+  end
+
   always_comb begin
-    push_ctx          = '0;
-    push_ctx.target   = i_ctx.target;
-    push_ctx.adapt    = i_ctx.eq_adapt && !i_ctx.setup.eq_freeze;
-    push_ctx.mu_shift = i_ctx.setup.mu_shift;
-    push_ctx.main_tap = i_ctx.setup.main_tap;
-    push_ctx.epoch    = epoch_nxt;
+    push_ctx.target   = target_r;
+    push_ctx.adapt    = adapt_r;
+    push_ctx.mu_shift = mu_shift_r;
+    push_ctx.main_tap = main_tap_r;
+    push_ctx.epoch    = epoch_r;
   end
 
   wgx_fifo #(
@@ -100,7 +138,7 @@ module wgx_equalizer
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(first),
+      .i_valid(first_r),
       .o_ready(queue_ready),
       .i_data (push_ctx),
       .o_valid(queue_valid),
@@ -110,8 +148,8 @@ module wgx_equalizer
   );
 
   assign chk_first = i_chk.hdr.valid && i_chk.hdr.first;
-  assign take    = chk_first && queue_valid;
-  assign chk_ctx = take ? queue_head : chk_ctx_r;
+  assign take      = chk_first && queue_valid;
+  assign chk_ctx   = take ? queue_head : chk_ctx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,7 +163,7 @@ module wgx_equalizer
   // Filter
   // -------------------------------------------------------------------------
   // A loading block is filtered with the taps it loads
-  assign fir_taps = load ? i_ctx.setup.eq_taps : taps;
+  assign fir_taps = load ? load_taps_r : taps;
 
   wgx_eq_fir u_fir (
       .i_clk  (i_clk),
@@ -205,7 +243,7 @@ module wgx_equalizer
       .i_rst_n        (i_rst_n),
       .i_first        (first),
       .i_load         (load),
-      .i_load_taps    (i_ctx.setup.eq_taps),
+      .i_load_taps    (load_taps_r),
       .i_epoch        (epoch_r),
       .i_grad_valid   (grad_valid),
       .i_grad_adapt   (grad_adapt),
@@ -241,11 +279,13 @@ module wgx_equalizer
   // -------------------------------------------------------------------------
   // Assertions
   // -------------------------------------------------------------------------
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first || queue_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first_r || queue_ready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !chk_first || queue_count != '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first || !$isunknown(
-      i_ctx.setup.eq_taps
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first || !$isunknown(load_taps_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first || $stable(i_ctx.cmd_first));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first || $stable(i_ctx.measure));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first || $stable(i_ctx.average));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first || $stable(i_ctx.setup.eq_taps));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !first || i_ctx.setup.main_tap < EQ_TAP_IDX_W'(EQ_TAPS));
 
 endmodule
