@@ -121,26 +121,36 @@ unit the step rounds towards minus infinity.
 A load sets the accumulators to the committed taps with a zero fraction. It
 happens at the first block of a gate whose context has cmd_first or has
 neither measure nor average, and that block is filtered with the loaded taps.
-Steps are taken only when the context copy of the block's tag has measure or
-average, eq_adapt, and no eq_freeze. After a load, steps of blocks whose tag
-differs from the loading gate are dropped. Without a load the taps and the
-late steps of the previous gate carry over.
+Steps are taken only when the context of the block's own gate has measure or
+average, eq_adapt, and no eq_freeze. A four-bit load epoch counts the loads
+at the filter, and every gate carries the epoch after its own load. A step
+whose gate carries an older epoch than the filter belongs to a gate before
+the last load and is dropped. Without a load the gate shares the epoch of
+the gate before it, so the taps and the late steps of that gate carry over.
 
 The loop delay of about 270 blocks limits the step. On a three-tap channel at
 full rate in the unit test, mu_shift 13 converges in ten sectors, mu_shift 11
 settles with ten times the error power, and mu_shift 9 diverges. The reset
 value of 10 is too large for signal levels near full scale.
 
-Context Copies
---------------
+Gate Contexts
+-------------
 
-When a block marked first reaches the filter, the unit copies target, the
-adapt condition, mu_shift and main_tap from i_ctx into the copy of the
-block's tag. The error stage and the LMS read the copy of their block's tag.
-A copy is in use until the step of the gate's last block has been scaled,
-so the first block of the next gate with that tag may reach the filter no
-sooner than 272 cycles after the last block of the gate two before. Gates of 4,096
-bits always meet this, and an assertion checks it.
+Gates that rise 40 cycles apart put up to eight gates between the filter and
+the error stage, so the unit keeps the context of each gate in an in-order
+queue of eight entries. One cycle after the first block of a gate passes the
+filter, the target, the adapt condition, mu_shift, main_tap and the load
+epoch are pushed. The entry is taken when that gate's first block reaches the
+error stage (the first block of i_chk) and is in force until the next gate's
+first block arrives there. The error stage carries the adapt condition,
+mu_shift, main_tap and epoch of each block down its pipeline to the LMS.
+Assertions check that a push never meets a full queue and that a first block
+at the error stage never meets an empty one.
+
+The load decision and the loaded taps are taken from registers of the
+context, one cycle ahead of the first block. The context is steady for many
+cycles before a gate's first block reaches the filter, and assertions check
+that it does not change in the cycle before.
 
 Noise Predictor
 ---------------
@@ -156,7 +166,7 @@ The unit is a five-stage pipeline from o_err, as listed below.
 ======= ====================================================================
 Stage   Work
 ======= ====================================================================
-0       Error window e(k - 2) to e(k + 7), tap set of the block's tag, two
+0       Error window e(k - 2) to e(k + 7), taps of the block's gate, two
         Booth products a lane
 1       Carry-save sum of five rows and one carry-propagate add, eps
         registered and sent on o_eps
@@ -191,25 +201,27 @@ accumulators for blocks from cycle c + 5 on. Blocks closer than five cycles
 therefore see up to four steps fewer than the rule would give them one at a
 time. The unit test follows this timing exactly.
 
-Two tap sets are kept. When the first block of a gate reaches the filter,
-the unit copies det_mode, the adapt condition (NP mode, np_adapt and no
-np_freeze) and np_mu_shift into the context copy of the block's tag, as it
-does for the equalizer. A gate that loads takes the set that the gate before
-it does not use and loads NP_TAPS into it with a zero fraction, in the cycle
-the equalizer taps load. A gate that does not load shares the set of the
+The predictor keeps its own queue of eight gate contexts, pushed one cycle
+after a gate's first block passes the filter: det_mode, the adapt condition
+(NP mode, np_adapt and no np_freeze), np_mu_shift, whether the gate loads,
+NP_TAPS and the load epoch, counted as in the LMS. The head of the queue is
+held in a register and taken when the gate's first block reaches the error
+stage. One tap set serves the error stage. A loading gate loads NP_TAPS into
+it with a zero fraction when its first error block arrives, and that block
+and its gate use the loaded taps. Steps still in flight from the gates before
+it carry an older epoch and are dropped, and a load wins over a step in the
+same cycle. A gate that does not load shares the taps and the epoch of the
 gate before it, so adapted taps carry over and the last steps of the gate
-before land in them. The tail of a gate that is still in the error stage
-when a loading gate reaches the filter therefore keeps its own taps for its
-eps and its steps. Each set has a generation bit that a load toggles, and a
-step that was aimed at a set before its last load is dropped. A load wins
-over a step to its set in the same cycle.
+before land in them.
 
-o_np_taps shows the set of the gate whose blocks enter the detector. It
-changes to a loaded set two cycles after the gate's first block reaches the
-filter, the cycle in which that block leaves on o_y, and follows every step
-to that set from the cycle after the step. An engine that takes the taps at
-a later point of its own pipeline must delay them by the same cycles as the
-block, or the last window of a gate can take the loaded taps of the next.
+o_np_taps shows the taps of the gate whose blocks enter the detector. From
+two cycles after a loading gate's first block reaches the filter (the cycle
+in which that block leaves on o_y) until that block reaches the error stage, it shows the loaded NP_TAPS, held aside for
+this, while the error stage still adapts the taps of the gates before it.
+Otherwise it shows the tap set and follows every step from the cycle after
+the step. An engine that takes the taps at a later point of its own pipeline
+must delay them by the same cycles as the block, or the last window of a gate
+can take the loaded taps of the next.
 
 Alignment Line
 --------------
