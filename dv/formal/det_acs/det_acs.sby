@@ -1,3 +1,7 @@
+# ---------------------------------------------------------------------------
+# det_acs.sby  Metric bound proof of the NP add-compare-select
+# ---------------------------------------------------------------------------
+
 [tasks]
 bmc
 
