@@ -234,10 +234,7 @@ def close_targets_case(build_dir, rate, freq_offset, short_samples, second_targe
 # cycles after the long gate's end, past the error stage of every block of
 # the long gate, so those gates do not overlap in the equalizer. In the
 # rows ending in _apart a 3,000 T-sample short gate keeps them far apart
-# at 3.6 Gb/s as well. close_gates_targets and close_gates_targets_fast are
-# left out of dv/tb/tests.txt while an equalizer assertion stops their
-# Verilator runs, because a run stopped there writes no coverage data. Run
-# them with SEED=1.
+# at 3.6 Gb/s as well.
 CLOSE_TARGETS = {
     "close_gates_targets":            (1.92, -0.002, 150, "pr4"),
     "close_gates_targets_600":        (1.92, -0.002, 600, "pr4"),
@@ -373,8 +370,7 @@ def close_np_case(build_dir, rate, freq_offset, short_samples, second_target):
     return finish(bench, build_dir)
 
 
-# The gates of CLOSE_TARGETS. close_gates_np and close_gates_np_fast are
-# left out of dv/tb/tests.txt for the same reason.
+# The gates of CLOSE_TARGETS.
 CLOSE_NP = {
     "close_gates_np":            (1.92, -0.002, 150, "pr4"),
     "close_gates_np_600":        (1.92, -0.002, 600, "pr4"),

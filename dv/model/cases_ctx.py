@@ -213,9 +213,6 @@ def short_commit_case(build_dir, kind, short_samples, opening_gap=64):
 # The 150 T-sample gates follow the first gate by 200 cycles, because with
 # 64 the first gate's end, the short gate and the rise of the whole gate all
 # lie within about 170 cycles, which short_commit_close runs on its own.
-# short_commit_close is left out of dv/tb/tests.txt while an equalizer
-# assertion stops its Verilator run, because a run stopped there writes no
-# coverage data and so fails the coverage target. Run it with SEED=1.
 SHORT_COMMIT = {
     "short_commit_sync":      ("sync", 150, 200),
     "short_commit_sync_600":  ("sync", 600),
