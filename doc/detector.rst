@@ -437,4 +437,9 @@ the readiness of each output block and that no window starts on a busy
 engine. The operator checks of the arithmetic library, which has its own
 proof, the metric bounds of the ACS and the value check of each window's
 table are dropped from the run, because they hold the whole metric datapath
-in the model, and the two detector benches run them instead.
+in the model. Two proofs of their own cover them at every depth. The first
+runs the ACS alone at the NP widths with free branch metrics within the
+range of the Widths table, and the second runs one engine with free starts
+and table inputs under the rule that no window starts on a busy engine,
+which the detector proof checks to its depth. The two detector benches run
+these checks as well.
