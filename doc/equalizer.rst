@@ -121,8 +121,9 @@ unit the step rounds towards minus infinity.
 A load sets the accumulators to the committed taps with a zero fraction. It
 happens at the first block of a gate whose context has cmd_first or has
 neither measure nor average, and that block is filtered with the loaded taps.
-Steps are taken only when the context of the block's own gate has measure or
-average, eq_adapt, and no eq_freeze. A four-bit load epoch counts the loads
+Steps are taken only when the context of the block's own gate has eq_adapt
+and no eq_freeze, eq_adapt being default_eq_adapt in a gate that no measure
+or average owns. A four-bit load epoch counts the loads
 at the filter, and every gate carries the epoch after its own load. A step
 whose gate carries an older epoch than the filter belongs to a gate before
 the last load and is dropped. Without a load the gate shares the epoch of
