@@ -4,17 +4,17 @@
 
 module tb;
 
-  localparam int WATCHDOG  = 60000;
-  localparam int SPACING   = 40;
-  localparam int RUN       = 40;
+  localparam int WATCHDOG = 60000;
+  localparam int SPACING = 40;
+  localparam int RUN = 40;
 
   `include "tb_eq_harness.svh"
 
   // What the predictor must use for a gate without adaptation
   typedef struct {
-    bit               np;
-    bit               loads;
-    np_tap_t [1:0]    taps;
+    bit            np;
+    bit            loads;
+    np_tap_t [1:0] taps;
   } np_gate_t;
 
   typedef struct {
@@ -22,22 +22,24 @@ module tb;
     pblk_t blk;
   } eps_due_t;
 
-  np_gate_t      np_before_filter[$];
-  np_gate_t      np_before_error[$];
-  np_gate_t      np_error_gate;
-  np_tap_t [1:0] np_set = '0;
-  np_tap_t [1:0] np_shown = '0;
-  np_tap_t [1:0] np_next = '0;
-  int            np_due = -1;
-  err_t    [1:0] e_hist = '0;
-  eps_due_t      exp_eps[$];
+  np_gate_t       np_before_filter   [$];
+  np_gate_t       np_before_error    [$];
+  np_gate_t       np_error_gate;
+  np_tap_t  [1:0] np_set = '0;
+  np_tap_t  [1:0] np_shown = '0;
+  np_tap_t  [1:0] np_next = '0;
+  int             np_due = -1;
+  err_t     [1:0] e_hist = '0;
+  eps_due_t       exp_eps            [$];
 
-  int            taps_checked = 0;
-  int            tap_changes = 0;
-  int            eps_checked = 0;
-  int            np_eps_checked = 0;
-  int            in_flight = 0;
-  int            most_in_flight = 0;
+  int             samples_of         [6] = '{0, 3, 7, 8, 36, 36};
+
+  int             taps_checked = 0;
+  int             tap_changes = 0;
+  int             eps_checked = 0;
+  int             np_eps_checked = 0;
+  int             in_flight = 0;
+  int             most_in_flight = 0;
 
   // -------------------------------------------------------------------------
   // Predictor taps shown to the detector
@@ -55,8 +57,13 @@ module tb;
         np_due   = -1;
       end
       if (u_dut.o_np_taps != np_shown) begin
-        fail($sformatf("o_np_taps %0d %0d, expected %0d %0d", u_dut.o_np_taps[0],
-                       u_dut.o_np_taps[1], np_shown[0], np_shown[1]));
+        fail($sformatf(
+             "o_np_taps %0d %0d, expected %0d %0d",
+             u_dut.o_np_taps[0],
+             u_dut.o_np_taps[1],
+             np_shown[0],
+             np_shown[1]
+             ));
       end
       taps_checked++;
       if (blk.hdr.valid && blk.hdr.first) begin
@@ -102,8 +109,16 @@ module tb;
           end
           for (int k = 0; k < LANES; k++) begin
             if (u_dut.o_eps.eps[k] != d.blk.eps[k]) begin
-              fail($sformatf("eps lane %0d is %0d, expected %0d", k, $signed(u_dut.o_eps.eps[k]),
-                             $signed(d.blk.eps[k])));
+              fail($sformatf(
+                   "eps lane %0d is %0d, expected %0d",
+                   k,
+                   $signed(
+                       u_dut.o_eps.eps[k]
+                   ),
+                   $signed(
+                       d.blk.eps[k]
+                   )
+                   ));
             end
           end
           eps_checked++;
@@ -146,14 +161,26 @@ module tb;
   // -------------------------------------------------------------------------
   // Gates
   // -------------------------------------------------------------------------
+  function automatic bit coin();
+    return $urandom_range(0, 1) == 1;
+  endfunction
+
+  function automatic int short_samples();
+    return samples_of[$urandom_range(0, 5)];
+  endfunction
+
   function automatic np_tap_t [1:0] some_taps();
     np_tap_t [1:0] t;
+    int            pick;
     for (int i = 0; i < 2; i++) begin
-      case ($urandom_range(0, 4))
-        0: t[i] = np_tap_t'(-256);
-        1: t[i] = np_tap_t'(255);
-        default: t[i] = np_tap_t'($urandom_range(0, 200) - 100);
-      endcase
+      pick = $urandom_range(0, 4);
+      if (pick == 0) begin
+        t[i] = np_tap_t'(-256);
+      end else if (pick == 1) begin
+        t[i] = np_tap_t'(255);
+      end else begin
+        t[i] = np_tap_t'($urandom_range(0, 200) - 100);
+      end
     end
     return t;
   endfunction
@@ -170,17 +197,8 @@ module tb;
     cfg.ctx.setup.np_taps     = some_taps();
     cfg.ctx.setup.np_mu_shift = 5'($urandom_range(0, 6));
     // Either no adaptation is asked for, or it is frozen, or the gate is ML
-    case ($urandom_range(0, 2))
-      0: cfg.ctx.setup.np_adapt = 1'b0;
-      1: begin
-        cfg.ctx.setup.np_adapt  = 1'b1;
-        cfg.ctx.setup.np_freeze = 1'b1;
-      end
-      default: begin
-        cfg.ctx.setup.np_adapt  = 1'b1;
-        cfg.ctx.setup.np_freeze = np;
-      end
-    endcase
+    cfg.ctx.setup.np_adapt    = coin();
+    cfg.ctx.setup.np_freeze   = np ? cfg.ctx.setup.np_adapt : coin();
     for (int i = 0; i < EQ_TAPS; i++) begin
       cfg.ctx.setup.eq_taps[i] = tap_t'($urandom_range(0, 60) - 30);
     end
@@ -190,7 +208,7 @@ module tb;
     end
     cfg.samples      = samples;
     cfg.density      = 100;
-    // First blocks SPACING cycles apart, as gates that rise so
+    // First blocks SPACING cycles apart, as those of gates rising so
     cfg.gap          = SPACING - 4 - (samples / LANES + 1);
     cfg.lead         = 4;
     cfg.lock_percent = 60;
@@ -202,16 +220,16 @@ module tb;
   // A context unlike the gate's in every field the filter reads
   function automatic gate_ctx_t decoy(gate_ctx_t c);
     gate_ctx_t d;
-    d                  = c;
-    d.measure          = !c.measure;
-    d.cmd_first        = !c.cmd_first;
-    d.eq_adapt         = !c.eq_adapt;
-    d.det_mode         = (c.det_mode == DET_NP) ? DET_ML : DET_NP;
-    d.setup.np_adapt   = 1'b1;
-    d.setup.np_freeze  = 1'b0;
-    d.setup.eq_freeze  = 1'b0;
-    d.setup.mu_shift   = 5'd2;
-    d.setup.np_taps    = ~c.setup.np_taps;
+    d                 = c;
+    d.measure         = !c.measure;
+    d.cmd_first       = !c.cmd_first;
+    d.eq_adapt        = !c.eq_adapt;
+    d.det_mode        = (c.det_mode == DET_NP) ? DET_ML : DET_NP;
+    d.setup.np_adapt  = 1'b1;
+    d.setup.np_freeze = 1'b0;
+    d.setup.eq_freeze = 1'b0;
+    d.setup.mu_shift  = 5'd2;
+    d.setup.np_taps   = ~c.setup.np_taps;
     for (int i = 0; i < EQ_TAPS; i++) begin
       d.setup.eq_taps[i] = ~c.setup.eq_taps[i];
     end
@@ -264,8 +282,6 @@ module tb;
     exp_eps.delete();
   endtask
 
-  int samples_of[6] = '{0, 3, 7, 8, 36, 36};
-
   initial begin
     gate_cfg_t cfg;
 
@@ -287,8 +303,7 @@ module tb;
       bit cmd_first;
       measure   = ($urandom_range(0, 2) != 0);
       cmd_first = (g == 0) || (g >= 8 && g < 28) || ($urandom_range(0, 2) == 0);
-      edge_gate(gate(measure, cmd_first, ($urandom_range(0, 3) != 0),
-                     samples_of[$urandom_range(0, 5)]));
+      edge_gate(gate(measure, cmd_first, ($urandom_range(0, 3) != 0), short_samples()));
     end
     drain();
 
@@ -304,8 +319,7 @@ module tb;
       end
     end
     for (int g = 0; g < 12; g++) begin
-      edge_gate(gate(($urandom_range(0, 1) == 1), (g == 0) || ($urandom_range(0, 1) == 1),
-                     ($urandom_range(0, 1) == 1), samples_of[$urandom_range(0, 5)]));
+      edge_gate(gate(coin(), (g == 0) || coin(), coin(), short_samples()));
     end
     drain();
 
@@ -318,12 +332,12 @@ module tb;
     cfg.gap                = SPACING - 4 - 1;
     edge_gate(cfg);
     for (int g = 0; g < 10; g++) begin
-      edge_gate(gate(1'b1, (g == 0) || (g == 5), ($urandom_range(0, 1) == 1), 36));
+      edge_gate(gate(1'b1, (g == 0) || (g == 5), coin(), 36));
     end
     drain();
 
-    $display("o_np_taps checked in %0d cycles, %0d changes, eps blocks %0d (%0d NP)",
-             taps_checked, tap_changes, eps_checked, np_eps_checked);
+    $display("o_np_taps checked in %0d cycles, %0d changes, eps blocks %0d (%0d NP)", taps_checked,
+             tap_changes, eps_checked, np_eps_checked);
     $display("most gates between filter and error stage: %0d", most_in_flight);
     if (most_in_flight < 7) begin
       fail($sformatf("only %0d gates were in flight at once", most_in_flight));
