@@ -72,7 +72,15 @@ equalizer_ctx          Two gates in flight with different targets
 equalizer_pred         Predictor taps and eps cycle by cycle against a Python model of
                        the tap rule: steps that saturate both taps at both ends, ML and
                        NP gates alternating in one command, np_adapt clear, np_freeze,
-                       loads against steps still in flight, dense and sparse blocks
+                       loads against steps still in flight, dense and sparse blocks,
+                       and gates close enough to put several in flight
+equalizer_close        Gates 37 cycles apart, so that eight lie between the filter and
+                       the error stage, with loads, targets and adaptation per gate
+equalizer_edges        Gates whose first blocks are 40 cycles apart with a decoy context
+                       around each first block, single count-0 blocks, 20 loads in a
+                       row that wrap the load epoch, ML and NP gates with taps at both
+                       ends, a reset in mid-gate, o_np_taps every cycle and eps every
+                       block against the rule
 detector_stream        Bit-exact decisions against a Python Viterbi model, every target,
                        gates of 4,097 to 4,160 samples 64 cycles apart at full rate,
                        partial last blocks, gates ending mid-block, target changes
@@ -160,6 +168,8 @@ close_gates_targets*         A long gate with an adapting EPR4 measure, a short 
 close_gates_np*              The same shape with NP measures that adapt their predictor, the
                              second loading other NP_TAPS, with its record's taps held to
                              the model's trajectory
+close_tiny_gates_slow,       One measure over ten gates of 20 cycles rising 40 cycles apart
+close_tiny_gates_fast        and a whole gate, at 1.92 and 3.6 Gb/s, every counter exact
 lock_fail_sync_gap           A gate without a mark inside a run of gates without lock
 slip_unresolved              FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
 snr_sweep_mid,               SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's
