@@ -137,8 +137,13 @@ module wgx_cmd_ctx_queue
   // Every gate the dispatcher formed reaches the detector output in order
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first_now |-> i_det_hdr.tag == tag_r);
 
-  // A gate keeps its record until the next first block
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first_now |-> $stable(record));
+  // A gate keeps its record until the next first block. The first cycle
+  // after a reset is left out, because the reset clears the held record.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !first_now |-> $stable(
+      record
+  ));
 
   // The last copy is taken at the equalizer error block, CHK_LATENCY +
   // ERR_LATENCY cycles after the detector output, so the next gate must not
