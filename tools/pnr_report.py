@@ -59,22 +59,26 @@ def main():
     home = os.path.relpath(args.work_home)
     results = os.path.join(home, "results", "asap7", args.top, "base")
     logs = os.path.join(home, "logs", "asap7", args.top, "base")
-    setup_log = os.path.join(home, "signoff_WC.log")
-    hold_log = os.path.join(home, "signoff_BC.log")
     route_log = os.path.join(logs, "5_2_route.log")
     gds = os.path.join(results, "6_final.gds")
 
-    rows = []
+    # Setup and hold are judged at both corners.
+    corners = {}
     try:
-        for path, corner in ((setup_log, "WC"), (hold_log, "BC")):
+        for corner in ("WC", "BC"):
+            path = os.path.join(home, f"signoff_{corner}.log")
             if section(path, "corner").strip() != corner:
                 raise ReportError(f"{path}: not timed at {corner}")
-        setup_wns = slack(setup_log, "setup wns", "wns")
-        setup_tns = slack(setup_log, "setup tns", "tns")
-        hold_wns = slack(hold_log, "hold wns", "wns")
-        hold_tns = slack(hold_log, "hold tns", "tns")
-        setup_worst = slack(setup_log, "setup worst slack", "worst slack")
-        hold_worst = slack(hold_log, "hold worst slack", "worst slack")
+            corners[corner] = {
+                "path": path,
+                "setup wns": slack(path, "setup wns", "wns"),
+                "setup tns": slack(path, "setup tns", "tns"),
+                "hold wns": slack(path, "hold wns", "wns"),
+                "hold tns": slack(path, "hold tns", "tns"),
+                "setup worst": slack(path, "setup worst slack", "worst slack"),
+                "hold worst": slack(path, "hold worst slack", "worst slack"),
+            }
+        setup_log = corners["WC"]["path"]
         area = figure(setup_log, "design area",
                       rf"Design area {NUMBER} um\^2 {NUMBER}% utilization")
         macros = int(figure(setup_log, "macros", r"^macro count (\d+)$").group(1))
@@ -84,13 +88,13 @@ def main():
         print(f"pnr_report: {error}", file=sys.stderr)
         return 2
 
-    rows = [
-        ("Setup WNS at WC", f"{setup_wns:.2f} ps", setup_log),
-        ("Setup TNS at WC", f"{setup_tns:.2f} ps", setup_log),
-        ("Setup worst slack", f"{setup_worst:.2f} ps", setup_log),
-        ("Hold WNS at BC", f"{hold_wns:.2f} ps", hold_log),
-        ("Hold TNS at BC", f"{hold_tns:.2f} ps", hold_log),
-        ("Hold worst slack", f"{hold_worst:.2f} ps", hold_log),
+    rows = []
+    for corner, figures in corners.items():
+        for check in ("setup", "hold"):
+            for figure_name, label in (("wns", "WNS"), ("tns", "TNS"), ("worst", "worst slack")):
+                rows.append((f"{check.capitalize()} {label} at {corner}",
+                             f"{figures[f'{check} {figure_name}']:.2f} ps", figures["path"]))
+    rows += [
         ("Cell area", f"{float(area.group(1)):.1f} um2", setup_log),
         ("Core utilization", f"{float(area.group(2)):.1f} %", setup_log),
         ("Macros", str(macros), setup_log),
@@ -100,13 +104,13 @@ def main():
     print(f"Layout of {args.top}")
     print()
     for name, value, path in rows:
-        print(f"{name:<22} {value:>14}  {path}")
+        print(f"{name:<26} {value:>14}  {path}")
 
     missed = []
-    if setup_wns < 0:
-        missed.append("setup at WC")
-    if hold_wns < 0:
-        missed.append("hold at BC")
+    for corner, figures in corners.items():
+        for check in ("setup", "hold"):
+            if min(figures[f"{check} wns"], figures[f"{check} worst"]) < 0:
+                missed.append(f"{check} at {corner}")
     if violations > 0:
         missed.append("router DRC")
     if not gds_written:
