@@ -265,8 +265,11 @@ def main():
         say(f"Covergroup holes: {len(holes)} of {len(groups)} bins")
         for name in holes:
             say(f"  {name}")
+        if holes:
+            failed.append(f"{len(holes)} covergroup bins unhit")
     else:
         say("Covergroup bins: none in the data")
+        failed.append("no covergroup data")
 
     with open(os.path.join(out_dir, "report.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
@@ -275,7 +278,8 @@ def main():
     if failed:
         print("coverage: FAIL, " + "; ".join(failed))
         return 1
-    print(f"coverage: PASS, lines {line_p:.1f} %, branches {branch_p:.1f} %")
+    print(f"coverage: PASS, lines {line_p:.1f} %, branches {branch_p:.1f} %, "
+          f"{len(groups)} covergroup bins hit")
     return 0
 
 
