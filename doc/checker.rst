@@ -99,10 +99,10 @@ statistics unit looks at the measure and average flags.
 Short Settings
 --------------
 
-A verification length, loss-of-lock window or lock failure count from 1 to 7
-acts as 8, and a verification length or window of 0 also acts as 8. A block
-then holds at most one lock, one loss of lock and one lock failure, which
-keeps the lock decision within one cycle. A USER_LEN of zero acts as one.
+The Instance Interface (Lock and Slips) takes a verification length, loss-of-lock
+window or lock failure count below 8 as 8. A block then holds at most one lock,
+one loss of lock and one lock failure, which keeps the lock decision within one
+cycle.
 
 Lock and Relock
 ---------------

@@ -81,10 +81,12 @@ The instance has one clock domain and one reset. i_rst_n is registered once at
 the port, so every control register takes its reset value at the second edge
 that samples i_rst_n low, at each edge after it while i_rst_n stays low, and
 at the first edge that samples it high again. A reset must therefore hold
-i_rst_n low for at least two cycles. The handshake outputs and o_irq are gated
-by i_rst_n itself, so they are low in every cycle in which i_rst_n is low. The
-host keeps its own valid signals low in reset, as AXI requires. The table
-gives what the ports and the state show in reset.
+i_rst_n low for at least two cycles. The handshake outputs and o_irq are
+gated by i_rst_n itself, so they are low in every cycle in which i_rst_n is
+low. The host keeps its own valid signals low in reset, as AXI requires.
+i_rst_n is the ARESETn of both AXI ports, so the interconnect ports attached
+to them must be reset with it. The table gives what the ports and the state
+show in reset.
 
 ======================= ==================================================
 Port or state           In reset
@@ -118,8 +120,9 @@ the same cycle. The B response follows at least one cycle after both. A read
 response follows at least one cycle after the AR handshake. A write and a read
 can be in progress together. Where they meet on one register, the write takes
 effect in the cycle of its last handshake, and the read returns the value held
-in the cycle of its AR handshake. A push or an abort takes effect one cycle
-later, as section 7.2 describes.
+in the cycle of its AR handshake. A change in cycle c is seen by a read whose
+AR handshake is in cycle c + 1 or later. A push or an abort takes effect one
+cycle later, as section 7.2 describes.
 
 An access to an address that no register occupies is answered with SLVERR,
 and a read of it returns zero. A write to a read-only register is answered
@@ -286,12 +289,16 @@ NP_CTRL       1       np_freeze        Predictor taps do not adapt
 NP_CTRL       12:8    np_mu_shift      Predictor step is 2^-np_mu_shift of one tap unit
 ============= ======= ================ =====================================================
 
+nco_step must be at least 0x11111111 (3.6 Gb/s), with the readback at most
+0.2 % faster. Faster steps are not supported.
+
 DMA Windows and Record Ring
 ---------------------------
 
 Each DMA client owns a window of memory. Window c occupies offsets 0x200 +
 16c to 0x20C + 16c with the words below. A base is 256-byte aligned (bits 7:0
 are ignored) and a size is a multiple of 256 bytes (bits 7:0 are ignored).
+Bits 7:0 of BASE_LO and SIZE read as zero.
 
 ====== =========== =============================================
 Word   Name        Meaning
@@ -786,7 +793,9 @@ Probe Name          Valid cycles           Sample of lane i
 6     timing        every cycle of a gate  0 phase error of the detector (Sample Path
                                            Arithmetic), 1 and 2 integrator bits 15:0 and
                                            31:16, 3 to 5 NCO phase P bits 15:0, 31:16 and
-                                           33:32 sign-extended, 6 bit 0 acquiring
+                                           33:32 sign-extended, 6 bit 0 acquiring, set
+                                           while the zero-phase start's fit runs or the
+                                           gate's T-sample index is below acq_len
 7     offset        aligned blocks         offset-stream sample i, zero for i >= count
 ===== ============= ====================== =================================================
 
@@ -827,7 +836,8 @@ T0 and from T0 on. An abort during fill or drain ends the scope with ABORTED
 after the bursts already issued have completed, and the next scope starts
 with an empty ring. The record of an aborted scope still gives the drain
 window, or zero for both counts if the ring had not frozen, while LENGTH
-gives the bytes that reached memory. A scope meets its end in the cycle after
+gives the bytes of the bursts that have their write response, an error
+response included. A scope meets its end in the cycle after
 the DMA takes the last beat of the drain window, and an abort that reaches
 the capture unit in that cycle or later leaves it DONE. An aborted scope
 discards its region once its ring has emptied. Until then the DMA can still
@@ -1056,8 +1066,11 @@ followed by no correction, so a gate without three usable windows keeps the
 free-running phase. The loop filter runs from twelve cycles after the
 last window's correction, with acquisition gains up to T-sample acq_len. A
 correction moves the T-samples from at most 10 cycles after the cycle that
-holds its window's last T-sample, later only by cycles without samples. A gate that ends inside the fit ends it,
-and nothing of the fit carries into the next gate.
+holds its window's last T-sample, later only by cycles without samples. A
+gate that ends inside the fit ends it, and nothing of the fit carries into
+the next gate. With zps_enable clear the loop starts at the gate's first
+T-sample with the acquisition gains, and no acquisition time or final phase
+is promised.
 
 The corrections may skip T-instants, so the number of T-samples up to
 the last window can differ from the bit cells they cover. After the last
@@ -1207,6 +1220,10 @@ Lock and Slips
 The checker handles each gate on its own for lock, and starts unlocked at
 position 0. The pattern position of a checked bit is the position of the
 reference bit it is compared with.
+
+A verify_len, slip_window or lock_fail_bits of 1 to 7 acts as 8, and a
+verify_len or slip_window of 0 also acts as 8, in every rule below. A
+USER_LEN of zero acts as one.
 
 PRBS lock is by self-synchronization. For each data bit at position p >= n,
 the prediction is r(p-n) XOR r(p-m), where r = d XOR inv are the received bits
@@ -1401,8 +1418,8 @@ scope   Waits for the close, which is issued in cycle E + 1 E + 3
 ======= =================================================== ============
 
 A command's record is issued only after every data burst of that command has
-had its B response. RING_WR advances, and RECORD is set, in the cycle after
-the B handshake of the record's burst. An error response (SLVERR or DECERR)
+had its B response. RING_WR advances in the cycle of the B handshake of the
+record's burst, and RECORD is set in the cycle after it. An error response (SLVERR or DECERR)
 sets BUS_ERROR, marks the owning command's record with the bus error flag
 (status BUS_ERROR if the command would otherwise end DONE), and the transfer
 continues. When the record ring is full, a record waits, and no new command
