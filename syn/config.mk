@@ -84,5 +84,8 @@ export REMOVE_ABC_BUFFERS ?= 1
 # moves the slack of short paths by a few picoseconds.
 export HOLD_SLACK_MARGIN  ?= 10
 export HOLD_BUFFER_PERCENT ?= 60
+# The step after the clock tree repairs timing in post_cts.tcl, once the
+# port clock carries the insertion delay of the tree.
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL       ?= $(WGX_ROOT)/syn/post_cts.tcl
 export POST_DETAIL_ROUTE_TCL ?= $(WGX_ROOT)/syn/post_route.tcl

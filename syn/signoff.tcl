@@ -13,7 +13,7 @@ foreach lib_file $::env(SIGNOFF_LIB_FILES) {
 }
 read_db $results_dir/6_final.odb
 read_sdc $results_dir/6_final.sdc
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks i_clk]
 source $::env(PLATFORM_DIR)/setRC.tcl
 read_spef $results_dir/6_final.spef
 
@@ -40,6 +40,16 @@ section "setup worst slack"
 report_worst_slack -max -digits 2
 section "hold worst slack"
 report_worst_slack -min -digits 2
+
+section "clock latency"
+report_clock_latency -clock i_clk
+set sdc_handle [open $results_dir/6_final.sdc]
+foreach line [split [read $sdc_handle] "\n"] {
+  if {[string match "set_clock_latency*i_clk_ports*" $line]} {
+    puts $line
+  }
+}
+close $sdc_handle
 
 section "setup path"
 report_checks -path_delay max -group_path_count 1 -format full_clock_expanded
