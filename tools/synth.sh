@@ -20,8 +20,8 @@ are added when FILELIST does not reach wgx_pkg.sv. Paths count from the
 repository root.
 
 Environment: SYNTH_SDC (syn/wgx_dsa.sdc), SYNTH_THREADS (4), GATESYN_CACHE,
-SYNTH_PORT_CLOCK (virtual for units, real for wgx_dsa), SYNTH_AIM (share of the
-period that synthesis aims at, 0.97 for units, 0.90 for wgx_dsa).
+SYNTH_AIM (share of the period that synthesis aims at, 0.97 for units, 0.90
+for wgx_dsa).
 Exit status: 0 timing met, 1 timing missed, 2 synthesis did not run.
 EOF
   exit 2
@@ -70,7 +70,7 @@ command -v "$GATESYN" > /dev/null || fail "$GATESYN is not on PATH"
 
 mkdir -p "$out_dir"
 rm -f "$out_dir"/{report.txt,digest.txt,results.txt,cells.txt,memories.txt,estimate.txt} \
-  "$out_dir"/{paths.txt,synth.log,unit.sdc,"$top".v}
+  "$out_dir"/{paths.txt,synth.log,"$top".v}
 
 # ---------------------------------------------------------------------------
 # Sources
@@ -84,52 +84,10 @@ fi
 rm -f "$out_dir/sources.tmp"
 
 # ---------------------------------------------------------------------------
-# Constraints
-# ---------------------------------------------------------------------------
-# The port budgets of a unit are shares of the cycle counted from the edge
-# at the registers of its neighbour, so a unit moves them to a virtual clock
-# of the same period. Left on i_clk, they would be taken to start at the
-# clock source, and synthesis would give input paths the depth of the clock
-# tree as spare time that they do not have inside the chip.
-port_clock=${SYNTH_PORT_CLOCK:-$([[ $top == wgx_dsa ]] && echo real || echo virtual)}
-case $port_clock in
-  real)
-    sdc=$SYNTH_SDC
-    ;;
-  virtual)
-    sdc=$out_dir/unit.sdc
-    awk '
-      /^create_clock .*-name i_clk .*\[get_ports i_clk\]/ {
-        print
-        line = $0
-        sub(/-name i_clk /, "-name i_clk_ports ", line)
-        sub(/ *\[get_ports i_clk\]/, "", line)
-        print line
-        next
-      }
-      /^set_clock_uncertainty .*\[get_clocks i_clk\]/ {
-        print
-        line = $0
-        sub(/\[get_clocks i_clk\]/, "[get_clocks i_clk_ports]", line)
-        print line
-        next
-      }
-      /^set_(input|output)_delay / { gsub(/-clock i_clk /, "-clock i_clk_ports ") }
-      { print }
-    ' "$SYNTH_SDC" > "$sdc"
-    grep -q '^create_clock .*-name i_clk_ports' "$sdc" \
-      || fail "$SYNTH_SDC: no create_clock of i_clk on port i_clk to copy"
-    ! grep -qE '^set_(input|output)_delay .*-clock i_clk( |$)' "$sdc" \
-      || fail "$SYNTH_SDC: a port delay on i_clk was left in $sdc"
-    ;;
-  *) fail "SYNTH_PORT_CLOCK must be real or virtual" ;;
-esac
-
-# ---------------------------------------------------------------------------
 # Synthesis
 # ---------------------------------------------------------------------------
 start=$SECONDS
-if ! "$GATESYN" tools/synth.tcl "$top" "$out_dir/sources.txt" "$sdc" "$out_dir" \
+if ! "$GATESYN" tools/synth.tcl "$top" "$out_dir/sources.txt" "$SYNTH_SDC" "$out_dir" \
   > "$out_dir/synth.log" 2>&1; then
   grep -E '^(Error|error)|\[(SV|WOPT|WIR|TCL|FLOW)-[0-9]+\]' "$out_dir/synth.log" | head -20 >&2 || true
   fail "synthesis of $top failed, see $out_dir/synth.log"
@@ -154,7 +112,7 @@ macro_count=$(awk '$3 ~ /^fake/ { n += $1 } END { print n + 0 }' "$out_dir/cells
 
 {
   echo "Synthesis of $top at the slow corner of ASAP7 (RVT, SS)"
-  echo "Constraints $SYNTH_SDC, port delays on the $port_clock clock, aim ${SYNTH_AIM:-$([[ $top == wgx_dsa ]] && echo 0.90 || echo 0.97)}"
+  echo "Constraints $SYNTH_SDC, aim ${SYNTH_AIM:-$([[ $top == wgx_dsa ]] && echo 0.90 || echo 0.97)}"
   echo ""
   printf '%-22s %s\n' "Worst setup slack" "$slack ps"
   printf '%-22s %s\n' "Total negative slack" "$tns ps"
