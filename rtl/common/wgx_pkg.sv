@@ -24,7 +24,8 @@ package wgx_pkg;
   localparam int EQ_TAP_IDX_W = 4;
   localparam int Y_W = 10;
   localparam int TGT_TAPS = 4;
-  localparam int TGT_W = 10;
+  localparam int TGT_W = 11;
+  localparam int TGT_REG_W = 10;
   localparam int YHAT_W = 12;
   localparam int ERR_W = 12;
   localparam int STEP_W = 32;
@@ -48,6 +49,14 @@ package wgx_pkg;
   localparam int ERR_LATENCY = 3;
   // Equalizer error block to prediction error block, in cycles.
   localparam int PRED_LATENCY = 2;
+
+  // -------------------------------------------------------------------------
+  // Read gate spacing
+  // -------------------------------------------------------------------------
+  // A gate starts no sooner than GATE_GAP_MIN cycles after the previous gate
+  // ended and GATE_RISE_MIN cycles after it started.
+  localparam int GATE_GAP_MIN = 8;
+  localparam int GATE_RISE_MIN = 40;
 
   // -------------------------------------------------------------------------
   // Detector geometry

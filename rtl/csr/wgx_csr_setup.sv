@@ -159,7 +159,8 @@ module wgx_csr_setup
           if (offset == offset_t'(32'h30 + 4 * i)) d[TAP_W-1:0] = s.eq_taps[i];
         end
         for (int i = 0; i < TGT_TAPS; i++) begin
-          if (offset == offset_t'(32'h60 + 4 * i)) d[TGT_W-1:0] = s.custom_target[i];
+          if (offset == offset_t'(32'h60 + 4 * i))
+            d[TGT_REG_W-1:0] = s.custom_target[i][TGT_REG_W-1:0];
         end
       end
     endcase
@@ -267,7 +268,8 @@ module wgx_csr_setup
           if (offset == offset_t'(32'h30 + 4 * i)) n.eq_taps[i] = d[TAP_W-1:0];
         end
         for (int i = 0; i < TGT_TAPS; i++) begin
-          if (offset == offset_t'(32'h60 + 4 * i)) n.custom_target[i] = d[TGT_W-1:0];
+          if (offset == offset_t'(32'h60 + 4 * i))
+            n.custom_target[i] = tgt_t'($signed(d[TGT_REG_W-1:0]));
         end
       end
     endcase

@@ -30,7 +30,7 @@ module wgx_eq_error
   localparam int A_WIN = A_HIST + LANES;
   localparam int X_HIST = EQ_TAPS - 1;
   localparam int X_WIN = X_HIST + LANES;
-  localparam int LEVEL_W = TGT_W + 1;
+  localparam int LEVEL_W = TGT_W;
   localparam int YSUM_W = LEVEL_W + $clog2(TGT_TAPS);
   localparam int ESUM_W = YHAT_W + 1;
   localparam int TERM_W = TS_W + 1;
@@ -106,6 +106,8 @@ module wgx_eq_error
     end
   end
 
+  // Negated taps keep the tap width. No tap is the most negative value,
+  // because the gain is at most 1,023 and the custom taps are 10-bit.
   always_ff @(posedge i_clk) begin
     s1_checked_r <= i_chk.checked;
     s1_locked_r  <= i_chk.locked;
@@ -302,5 +304,9 @@ module wgx_eq_error
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_chk.hdr.valid || i_chk.hdr == i_align.hdr);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_chk.hdr.valid || i_chk.hdr.count <= COUNT_W'(LANES));
+  for (genvar j = 0; j < TGT_TAPS; j++) begin : g_tap_range
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_chk.hdr.valid || i_target[j] != tgt_t'(-(2 ** (TGT_W - 1))));
+  end
 
 endmodule

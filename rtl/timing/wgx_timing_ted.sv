@@ -28,6 +28,10 @@ module wgx_timing_ted
   localparam int SCORE_W = 8;
   localparam int SCORE_LANES = LANES / 2;
   localparam int TALLY_W = LANE_IDX_W;
+  localparam int LEVEL_SUM_W = TGT_W + $clog2(TGT_TAPS) + 1;
+
+  localparam logic signed [LEVEL_SUM_W-1:0] LEVEL_MAX = LEVEL_SUM_W'((2 ** (YHAT_W - 1)) - 1);
+  localparam logic signed [LEVEL_SUM_W-1:0] LEVEL_MIN = -LEVEL_SUM_W'(2 ** (YHAT_W - 1));
 
   typedef enum logic [1:0] {
     SORT_IDLE,
@@ -61,20 +65,26 @@ module wgx_timing_ted
   // Target levels, sorted at gate start
   // -------------------------------------------------------------------------
   // Sixteen levels are sorted by odd-even transposition, two passes a cycle,
-  // which ends well before the gate's first equalized block arrives.
+  // which ends well before the gate's first equalized block arrives. Levels
+  // saturate to the yhat range, as the equalizer's ideal samples do.
   always_comb begin
-    yhat_t swap;
-    swap = '0;
+    yhat_t                         swap;
+    logic signed [LEVEL_SUM_W-1:0] level_sum;
+    swap      = '0;
+    level_sum = '0;
     for (int i = 0; i < LEVELS; i++) begin
       level_nxt[i] = level_r[i];
     end
     if (sort_state_r == SORT_IDLE || i_start) begin
       for (int s = 0; s < LEVELS; s++) begin
-        level_nxt[s] = '0;
+        level_sum = '0;
         for (int t = 0; t < TGT_TAPS; t++) begin
-          if (s[t]) level_nxt[s] = level_nxt[s] + YHAT_W'(i_target[t]);
-          else level_nxt[s] = level_nxt[s] - YHAT_W'(i_target[t]);
+          if (s[t]) level_sum = level_sum + LEVEL_SUM_W'(i_target[t]);
+          else level_sum = level_sum - LEVEL_SUM_W'(i_target[t]);
         end
+        if (level_sum > LEVEL_MAX) level_nxt[s] = yhat_t'(LEVEL_MAX);
+        else if (level_sum < LEVEL_MIN) level_nxt[s] = yhat_t'(LEVEL_MIN);
+        else level_nxt[s] = yhat_t'(level_sum);
       end
     end else if (sort_state_r == SORT_RUN) begin
       for (int i = 0; i + 1 < LEVELS; i += 2) begin

@@ -22,7 +22,7 @@
     logic [LANES-1:0] ref_bits;
     logic [LANES-1:0] checked;
     bit         locked;
-    tgt_t       target[TGT_TAPS];
+    int         target[TGT_TAPS];
     bit         adapt_exact;
     int         mu_shift;
     int         main_tap;
@@ -50,6 +50,8 @@
     bit        channel;
     int        spacing;
     bit        close;
+    bit        target_set;
+    int        target[TGT_TAPS];
   } gate_cfg_t;
 
   logic       clk;
@@ -156,11 +158,11 @@
     return y_t'(saturate(sum >>> 8, Y_W));
   endfunction
 
-  function automatic int ideal(tgt_t target[TGT_TAPS], bit window[TGT_TAPS-1+LANES], int k);
+  function automatic int ideal(int target[TGT_TAPS], bit window[TGT_TAPS-1+LANES], int k);
     int sum;
     sum = 0;
     for (int j = 0; j < TGT_TAPS; j++) begin
-      sum += window[TGT_TAPS-1+k-j] ? int'(target[j]) : -int'(target[j]);
+      sum += window[TGT_TAPS-1+k-j] ? target[j] : -target[j];
     end
     return saturate(sum, YHAT_W);
   endfunction
@@ -257,9 +259,19 @@
     int       left;
     int       index;
     bit       first;
-    tgt_t     target[TGT_TAPS];
+    int       target[TGT_TAPS];
     bit       tag;
     bit       adapt;
+
+    // The model keeps the taps as given, whether or not the context holds them
+    for (int j = 0; j < TGT_TAPS; j++) begin
+      if (cfg.target_set) begin
+        cfg.ctx.target[j] = tgt_t'(cfg.target[j]);
+        target[j] = cfg.target[j];
+      end else begin
+        target[j] = int'(cfg.ctx.target[j]);
+      end
+    end
 
     gates++;
     tag = gate_tag;
@@ -285,9 +297,6 @@
     end
     if (adapt && cfg.spacing < ALIGN_DELAY + 16) begin
       model_taps_known = 0;
-    end
-    for (int j = 0; j < TGT_TAPS; j++) begin
-      target[j] = cfg.ctx.target[j];
     end
 
     chan_bits.delete();

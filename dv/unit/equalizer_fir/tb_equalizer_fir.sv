@@ -35,7 +35,7 @@ module tb;
         cfg.ctx.setup.eq_taps[4] = tap_t'(256);
       end
       for (int j = 0; j < TGT_TAPS; j++) begin
-        cfg.ctx.target[j] = tgt_t'($urandom_range(0, 1023));
+        cfg.ctx.target[j] = tgt_t'($signed(TGT_REG_W'($urandom_range(0, 1023))));
       end
       // Adaptation is asked for but no command owns the gate
       cfg.ctx.eq_adapt     = 1'($urandom);
