@@ -137,8 +137,7 @@ An engine takes its window's mode, taps, history and level table in the cycle
 in which it starts the window, in both modes, and keeps them until the last
 step of the window has passed the branch stage. The taps of window k are the
 values of i_np_taps in the cycle in which the block that starts the window
-enters the detector (input block 0 for window 0, input block 8k - 4 for
-window k of 1 or more). In a window of ML mode both taps are taken as 0,
+enters the detector, which is input block 8k for window k. In a window of ML mode both taps are taken as 0,
 whatever i_np_taps holds.
 
 The level unit keeps one copy of the target and the mode per gate tag, loaded
@@ -303,19 +302,27 @@ The input blocks of a gate are numbered from 0 at the block marked first. A
 window is 16 rows of eight samples, and input block j = 8k + r lands in row
 r + 4 of window k. Blocks with r below 4 also land in row r + 12 of window
 k - 1, and blocks with r of 4 or more land in row r - 4 of window k + 1.
-Window 0 starts at input block 0 and every later window k at input block
-8k - 4, on the next engine of a rotation that runs on across gates. A window
-that starts in the last block of a gate decides no bits, but it keeps its
-engine, so the rotation stays simple. A last block with count 0 starts no
-window and writes nothing.
+Window k starts at input block 8k, the first block of the samples it
+decides, on the next engine of the rotation. The rotation runs on across
+gates in strict order. A block 8k with count 0, or one that the gate does not
+reach, starts no window, so every window decides bits and no engine is held
+by a window past the end of its gate.
+
+The four warm-up rows of window k (input blocks 8k - 4 to 8k - 1) arrive
+before the window starts. They are written ahead to the engine that the
+rotation gives window k. That engine may still run its previous window, which
+has fetched those rows long before, and the start keeps their written flags.
+If the gate ends before input block 8k, the rows are left unused and the
+engine takes the first window of the next gate, which has no warm-up. A last
+block with count 0 writes nothing.
 
 Each engine latches its taps, history and level table when its window
 starts. The table comes from one of two context copies chosen by the block
 tag. A copy is taken from i_ctx when the first block of a gate arrives, and
 the copies feed the five-stage pipeline of the level unit, which is ready
 when the first window of the gate starts. The scheduler holds the last two
-samples of every block of a gate as the history of a window that starts in
-the next block, and zero at the first block.
+samples of input block 8k - 5 as the history of window k, and zero for
+window 0.
 
 Engine Timeline
 ---------------
@@ -356,20 +363,32 @@ until its next traceback ends.
 
 A window on one engine can start 133 cycles after the previous one started,
 when the previous window's last step has reached the branch stage, the last
-stage that reads the table. At 3.6 Gb/s plus 0.2 percent, sixteen windows
-take at least 136 cycles, so the rotation leaves three cycles of margin.
-Gates of the channel are far longer than sixteen blocks and at least 64
-cycles apart, so a gate boundary only adds margin.
+stage that reads the table. After window 0, which has no warm-up, the engine
+is free after 101 cycles. Within a long gate at 3.6 Gb/s plus 0.2 percent,
+sixteen windows take at least 136 cycles, which leaves three cycles of
+margin.
+
+Short gates start windows more often, because every gate starts a window 0
+at its first block. The rotation keeps its engines free for every gate length
+when the input holds the read gate rule of the instance, which the gate
+qualifier at the instance input enforces:
+
+- a gate rises at least 40 cycles after the previous gate rose, and
+- a gate rises at least 8 cycles after the previous gate fell.
+
+The blocks of a gate then follow the gate at the sample rate of the channel,
+at most 7.52 samples a cycle. Under these conditions the smallest margin over
+all gate lengths of 1 to 300 cycles and all sequences of them is two cycles
+at the highest rate, and it grows at lower rates. Gates that are 7 cycles
+apart leave no margin, and closer gates can start a window on a busy engine.
 
 Latency
 -------
 
 Block k leaves the detector D cycles after its input block 8k entered, and
-its decisions must be ready one cycle before. Input block 8k enters at least
-four cycles after input block 8k - 4, which started the window, so D must be
-at least 240 - 4 + 1 = 237 cycles in both modes. The unit test detector_np
-fails its readiness assertion at 236 and passes at 237. DET_LATENCY = 256
-keeps 19 cycles of margin and is the same in both modes.
+its decisions must be ready one cycle before. Input block 8k starts the
+window, so D must be at least 240 + 1 = 241 cycles in both modes.
+DET_LATENCY = 256 keeps 15 cycles of margin and is the same in both modes.
 
 The output takes the 64 decisions of a block from its engine when the first
 input block of that block leaves, and the other seven input blocks use this
@@ -388,8 +407,14 @@ Input rate                     The samples of each window must arrive at one
                                per cycle or faster, so every row is written
                                before its fetch. The channel gives 4 to 7.5.
                                An assertion checks it.
-Window spacing on one engine   At least 133 cycles, checked by an assertion
-Window in the last block       Runs and keeps its engine, decides nothing
+Window spacing on one engine   At least 133 cycles, or 101 after a window 0,
+                               checked by an assertion
+Gate spacing                   Gates rise at least 40 cycles apart and at
+                               least 8 cycles after the previous gate fell,
+                               at the instance input. Closer gates can start
+                               a window on a busy engine, which an assertion
+                               flags.
+Window past the gate end       Not started
 Block outside a gate           Passed through with undefined bits and flagged
                                by an assertion on the block stream
 Taps outside a gate            Never read, since only a window start reads
@@ -421,14 +446,25 @@ apart with the mode moving on after each first block, gates that end in
 mid-block with erased steps, noiseless gates, and NP gates with both taps
 zero whose bits must equal those of ML mode.
 
+The unit test detector_spacing plays gates at the spacing limit of the read
+gate rule at 3.6 Gb/s plus 0.2 percent, each gate rising as early as the rule
+allows, and checks every output block against the same model. It holds a
+gate of 125 cycles followed by one of 260, gates of 107 to 129 cycles, twelve
+gates of 32 cycles with constant input, runs of equal gates at the lengths
+with the least engine margin, and random lengths of 1 to 300 cycles. Full
+blocks enter in the cycle that completes them and the last block in the
+first cycle after the gate.
+
 The formal run dv/formal/detector/detector.sby checks a detector of four
 engines with 16-sample blocks and 8-sample warm-up and tail, at a latency of
 72, with bounded model checking to a depth of 120 cycles with the ABC bmc3
-engine. Blocks of a gate arrive 5 to 8 cycles apart and gates at least 40
-cycles apart, the small-size image of the channel's rate and gap limits. The
+engine. Blocks of a gate arrive 5 to 8 cycles apart. A gate starts at least
+9 cycles after the last block of the previous gate and at least 16 cycles
+after its first block, the small-size image of the channel's rate and of the
+read gate rule, at which the rotation has the least margin. The
 mode, the taps and the samples are free inputs, so the engines run the
 pipeline and the window spacing of the NP mode. The run reads a flop model
-of wgx_ram_1r1w, because Yosys with read_slang cannot elaborate the
+of wgx_ram_1r1w, because the formal front end cannot elaborate the
 implication properties of the RAM wrapper. It proves that every window
 starts on exactly one engine, the next in the rotation, that blocks leave in
 order after the fixed latency with their headers unchanged, together with

@@ -7,7 +7,7 @@
   localparam int LANE_BASE = 0;
   localparam int HDR_BASE = LANES * Y_W;
   localparam int TARGET_BASE = HDR_BASE + $bits(blk_hdr_t);
-  localparam int TAPS_BASE = TARGET_BASE + TGT_TAPS * TGT_W;
+  localparam int TAPS_BASE = TARGET_BASE + TGT_TAPS * TGT_REG_W;
   localparam int RESET_BIT = NP_FIELDS ? TAPS_BASE + 2 * NP_TAP_W + 1 : TAPS_BASE;
   localparam int MODE_BIT = RESET_BIT - 1;
   localparam int STIM_W = 4 * ((RESET_BIT + 4) / 4);
@@ -68,7 +68,7 @@
       np_taps[1]   = word[MODE_BIT-1-NP_TAP_W-:NP_TAP_W];
     end
     for (int t = 0; t < TGT_TAPS; t++) begin
-      ctx.target[t] = word[TAPS_BASE-1-t*TGT_W-:TGT_W];
+      ctx.target[t] = tgt_t'($signed(word[TAPS_BASE-1-t*TGT_REG_W-:TGT_REG_W]));
     end
     y.hdr = word[HDR_BASE+:$bits(blk_hdr_t)];
     for (int l = 0; l < LANES; l++) begin

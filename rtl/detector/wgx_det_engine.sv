@@ -41,6 +41,7 @@ module wgx_det_engine
 );
 
   localparam int STATES = 8;
+  localparam int WARM_ROWS = WARMUP / LANES;
   localparam int STEPS = ROWS * LANES;
   localparam int STEP_IDX_W = $clog2(STEPS);
   localparam int LANE_W = $clog2(LANES);
@@ -125,16 +126,18 @@ module wgx_det_engine
   assign fetch     = run_r && (step_r[LANE_W-1:0] == '0);
   assign fetch_row = step_r[STEP_IDX_W-1:LANE_W];
 
+  // The warm-up rows of a window are written before it starts, while the
+  // previous window may still run past them, so a start keeps their flags.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       written_r <= '0;
-    end else if (i_start) begin
-      written_r <= '0;
+    end else begin
+      if (i_start) begin
+        written_r[ROWS-1:WARM_ROWS] <= '0;
+      end
       if (i_wr_en) begin
         written_r[i_wr_row] <= 1'b1;
       end
-    end else if (i_wr_en) begin
-      written_r[i_wr_row] <= 1'b1;
     end
   end
 
@@ -589,8 +592,16 @@ module wgx_det_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !busy_r || (window_table == window_table_r));
 
-  // Every sample reaches the buffer of a running window before its row is fetched.
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wr_en || i_start || run_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_en && run_r) || (i_wr_row > fetch_row));
+  // Every sample reaches the buffer of a running window before its row is
+  // fetched. A warm-up row written ahead lands on a row that the running
+  // window has fetched already.
+  logic ahead;
+
+  assign ahead = (i_wr_row < ROW_W'(WARM_ROWS));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wr_en || ahead || i_start || run_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_en && !ahead && run_r) || (i_wr_row > fetch_row));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_en && ahead && run_r) || (i_wr_row < fetch_row));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_en && ahead) || !i_start);
 
 endmodule

@@ -49,6 +49,7 @@ module wgx_det_sched
   localparam logic [SUB_W-1:0] LAST_SUB = SUB_W'(SUBS - 1);
   localparam logic [SUB_W-1:0] NEXT_SUB = SUB_W'(SUBS - WARM_ROWS);
   localparam logic [SUB_W-1:0] TAIL_SUBS = SUB_W'(TAIL_ROWS);
+  localparam logic [SUB_W-1:0] HISTORY_SUB = SUB_W'(SUBS - WARM_ROWS - 1);
 
   typedef logic [WINDOW_W-1:0] window_t;
 
@@ -97,8 +98,11 @@ module wgx_det_sched
   // Gate position and window rotation
   // -------------------------------------------------------------------------
   // Block k of a gate is decided by window k, which holds input blocks
-  // SUBS*k - WARM_ROWS to SUBS*k + SUBS + TAIL_ROWS - 1. Window k + 1 starts
-  // at sub-block NEXT_SUB of block k. The rotation runs on across gates.
+  // SUBS*k - WARM_ROWS to SUBS*k + SUBS + TAIL_ROWS - 1. Window k starts with
+  // the first input block of block k, so a window starts only when it has
+  // bits to decide. Its warm-up rows arrive earlier and are written ahead to
+  // the next engine of the rotation, which has fetched those rows of its
+  // previous window by then. The rotation runs on across gates.
   logic                   in_gate_r;
   logic    [   SUB_W-1:0] sub_r;
   logic                   head_r;
@@ -133,7 +137,7 @@ module wgx_det_sched
       window_nxt = (sub_r == LAST_SUB) ? window_r + 1'b1 : window_r;
     end
 
-    start = accept && has_samples && (in_hdr_r.first || (sub_nxt == NEXT_SUB));
+    start = accept && has_samples && (sub_nxt == '0);
     write_prev = accept && has_samples && !head_nxt && (sub_nxt < TAIL_SUBS);
     write_next = accept && has_samples && (sub_nxt >= NEXT_SUB);
 
@@ -208,10 +212,10 @@ module wgx_det_sched
     cmd_history_r      <= in_hdr_r.first ? '0 : tail_r;
   end
 
-  // The last two samples of a full block are the history of a window that
-  // starts in the next block of the same gate.
+  // The last two samples of the input block ahead of a window's warm-up are
+  // its history.
   always_ff @(posedge i_clk) begin
-    if (accept && has_samples) begin
+    if (accept && has_samples && (sub_nxt == HISTORY_SUB)) begin
       tail_r <= in_samples_r[LANES-1-:2];
     end
   end
@@ -287,8 +291,8 @@ module wgx_det_sched
     $error("wgx_det_sched: ENGINES and BLOCK / LANES must be powers of two");
   end
 
-  if (WARM_ROWS < 1 || WARM_ROWS + TAIL_ROWS > SUBS) begin : g_bad_overlap
-    $error("wgx_det_sched: warm-up and tail must fit one block and the warm-up must be nonzero");
+  if (WARM_ROWS < 1 || TAIL_ROWS < 1 || WARM_ROWS + TAIL_ROWS > SUBS) begin : g_bad_overlap
+    $error("wgx_det_sched: warm-up and tail must be nonzero and fit one block");
   end
 
   // Blocks of a gate are consecutive and open with a first block.
@@ -297,11 +301,12 @@ module wgx_det_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_y.hdr.valid || i_y.hdr.last || i_y.hdr.count == COUNT_W'(LANES));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_y.hdr.valid || !i_y.hdr.last || i_y.hdr.count < COUNT_W'(LANES));
 
-  // Windows go to the engines in strict rotation, one at a time.
+  // Windows go to the engines in strict rotation, one at a time, and a block
+  // belongs to the window started last.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(start_r[0]) <= 1);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start || in_hdr_r.first || (window_nxt + 1'b1 == free_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(accept && has_samples && !in_hdr_r.first)
-                                                            || (window_nxt + 1'b1 == free_r) || (window_nxt + WINDOW_W'(2) == free_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start || (window_nxt == free_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(accept && has_samples) || start
+                                                            || (window_nxt + 1'b1 == free_r));
 
   // A block feeds at most two windows, on different engines.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_prev && write_next));

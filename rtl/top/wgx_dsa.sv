@@ -159,6 +159,20 @@ module wgx_dsa
   assign o_axi_bready   = axi_bready && i_rst_n;
 
   // -------------------------------------------------------------------------
+  // Read gate
+  // -------------------------------------------------------------------------
+  // Every unit takes the qualified gate, which holds gates to the spacing
+  // that the detector and the gate context queue are built for.
+  logic read_gate;
+
+  wgx_gate_qual u_gate_qual (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_read_gate(i_read_gate),
+      .o_read_gate(read_gate)
+  );
+
+  // -------------------------------------------------------------------------
   // Registers, queue and dispatch
   // -------------------------------------------------------------------------
   wgx_csr u_csr (
@@ -222,7 +236,7 @@ module wgx_dsa
   wgx_cmd_ctrl u_cmd_ctrl (
       .i_clk               (i_clk),
       .i_rst_n             (rst_n),
-      .i_read_gate         (i_read_gate),
+      .i_read_gate         (read_gate),
       .i_index             (i_index),
       .i_head_valid        (head_valid),
       .i_head              (head_desc),
@@ -243,6 +257,12 @@ module wgx_dsa
       .i_meas_done         (meas_done),
       .i_gate_summary      (gate_summary),
       .o_count_stop        (count_stop),
+      .i_chk_valid         (cblk.hdr.valid),
+      .i_chk_first         (cblk.hdr.first),
+      .i_chk_tag           (cblk.hdr.tag),
+      .i_chk_lock_fail     (cblk.lock_fail),
+      .i_chk_measure       (det_ctx.measure),
+      .i_chk_measure_tag   (det_ctx.engine[ENG_PRIMARY].tag),
       .o_rec_req           (rec_req),
       .i_rec_rsp           (dma_rsp[DMA_RECORD]),
       .i_ring_full         (ring_full),
@@ -266,7 +286,7 @@ module wgx_dsa
       .i_rst_n       (rst_n),
       .i_sample_valid(i_sample_valid),
       .i_sample      (i_sample),
-      .i_read_gate   (i_read_gate),
+      .i_read_gate   (read_gate),
       .i_index       (i_index),
       .i_ctx         (ctx),
       .o_fe          (fe)
@@ -385,7 +405,7 @@ module wgx_dsa
       .i_ctx         (det_ctx),
       .i_sample_valid(i_sample_valid),
       .i_sample      (i_sample),
-      .i_read_gate   (i_read_gate),
+      .i_read_gate   (read_gate),
       .i_fe          (fe),
       .i_rblk        (rblk),
       .i_align       (ablk),
@@ -417,7 +437,7 @@ module wgx_dsa
       .i_det_ctx     (det_ctx),
       .i_sample_valid(i_sample_valid),
       .i_sample      (i_sample),
-      .i_read_gate   (i_read_gate),
+      .i_read_gate   (read_gate),
       .i_fe          (fe),
       .i_rblk        (rblk),
       .i_yblk        (yblk),

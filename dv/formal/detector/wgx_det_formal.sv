@@ -21,10 +21,11 @@ module wgx_det_formal
   localparam int BLOCK = 16;
   localparam int WARMUP = 8;
   localparam int TAIL = 8;
-  localparam int LATENCY = 72;
+  localparam int LATENCY = 77;
   localparam int SPACING = 5;
   localparam int STRETCH = 8;
-  localparam int GATE_GAP = 40;
+  localparam int GATE_GAP = 9;
+  localparam int GATE_RISE = 16;
   localparam int ENGINE_W = $clog2(ENGINES);
 
   // -------------------------------------------------------------------------
@@ -34,6 +35,7 @@ module wgx_det_formal
   logic            rst_n;
   logic            gate_open_r;
   logic      [5:0] quiet_r;
+  logic      [5:0] since_rise_r;
   yblk_t           y;
   gate_ctx_t       ctx;
   bblk_t           bits;
@@ -57,24 +59,33 @@ module wgx_det_formal
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      gate_open_r <= 1'b0;
-      quiet_r     <= 6'(GATE_GAP);
+      gate_open_r  <= 1'b0;
+      quiet_r      <= 6'(GATE_GAP);
+      since_rise_r <= 6'(GATE_RISE);
     end else begin
       if (i_valid) begin
         gate_open_r <= !i_last;
       end
       quiet_r <= i_valid ? 6'd1 : ((quiet_r == 6'(GATE_GAP)) ? quiet_r : quiet_r + 1'b1);
+      if (i_valid && i_first) begin
+        since_rise_r <= 6'd1;
+      end else if (since_rise_r != 6'(GATE_RISE)) begin
+        since_rise_r <= since_rise_r + 1'b1;
+      end
     end
   end
 
   // Gates of consecutive blocks with eight samples but in the last block.
-  // Blocks of a gate come SPACING to STRETCH cycles apart and gates GATE_GAP
-  // apart, the small-size image of the rate and gap limits of the channel.
+  // Blocks of a gate come SPACING to STRETCH cycles apart. A gate starts
+  // GATE_GAP cycles after the last block of the previous one and GATE_RISE
+  // cycles after its first block, the small-size image of the channel's rate
+  // and of the read gate rule, with the least margin of the engine rotation.
   assume property (@(posedge i_clk) rst_n || !i_valid);
   assume property (@(posedge i_clk) !i_valid || (i_first == !gate_open_r));
   assume property (@(posedge i_clk) !i_valid || (i_last ? (i_count < 4'd8) : (i_count == 4'd8)));
   assume property (@(posedge i_clk) !i_valid || (quiet_r >= 6'(SPACING)));
   assume property (@(posedge i_clk) !(i_valid && i_first) || (quiet_r == 6'(GATE_GAP)));
+  assume property (@(posedge i_clk) !(i_valid && i_first) || (since_rise_r == 6'(GATE_RISE)));
   assume property (@(posedge i_clk) !gate_open_r || i_valid || (quiet_r < 6'(STRETCH)));
 
   wgx_detector #(

@@ -71,10 +71,8 @@ class NpStream(Stream):
         for number, (index, _, count) in enumerate(gate["blocks"]):
             if count == 0:
                 continue
-            if number == 0:
-                starts[0] = index
-            elif number % 8 == 4:
-                starts[(number + 4) // 8] = index
+            if number % 8 == 0:
+                starts[number // 8] = index
         if gate["mode"] == ML:
             return {k: (0, 0) for k in starts}
         return {k: self.cycles[index]["taps"] for k, index in starts.items()}
