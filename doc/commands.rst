@@ -106,7 +106,8 @@ Measure Endings
 The limits sync_fail and lock_fail are taken from the committed setup one
 cycle after the first gate of the measure. The run counters advance on gate
 summaries only. A summary that belongs to a gate of an earlier command is
-recognized by counting measured gates in flight, and is skipped. A summary
+recognized by counting the measure and average gates in flight, because
+statistics gives a summary for each of them, and is skipped. A summary
 without a mark advances the run of gates without a mark and leaves the run of
 gates without lock unchanged. A measure that ends with SYNC_FAIL, LOCK_FAIL
 or ABORTED raises the stop pulse. Its record is ready six cycles after the
@@ -133,13 +134,25 @@ Word    Source
 SATURATED bit 26 is the saturation flag of PRED_ERR, and FLAGS bit 0 is set
 when any of the 27 flags is set.
 
-A measure that reaches lock_fail_bits ends with LOCK_FAIL at the end of the
-gate in which the checker reported it, because the dispatcher learns of it
-only from the summary of that gate. Its record therefore also counts the bits
-of that gate that follow the limit bit, where the Wigtonix-DSA Instance
-Interface (Measure section) ends the measure at the limit bit itself. Meeting
-that needs statistics to stop counting on the checker's lock_fail flag, as it
-does at the bits limit.
+A lock failure by lock_fail_bits is taken from the checker output, not from
+the gate summary, whose lock_fail flag the dispatcher does not use. For each
+of the two block tags the dispatcher keeps whether the gate is a measure gate
+and its primary tag, both taken from the gate context at the first block of
+the gate. A block with lock_fail ends the running measure only when its gate
+is a measure gate with the measure's own tag and no summary of an earlier
+command's gate is still owed, so failures in gates of an earlier command or
+in gates that no measure owns are ignored.
+
+The measure meets this end ERR_LATENCY + 5 cycles after the failing block
+leaves the checker. That is the cycle in which statistics counts the block,
+the same cycle in which it gives the exact stop of the bits limit, so a read
+of BITS with its AR handshake in the next cycle holds the final count.
+Statistics stops counting at the lane of the limit bit by itself, and the
+stop pulse follows one cycle later, so the record counts every bit up to and
+including the limit bit and none after it. Where a block both reaches the
+bits limit and fails, DONE is taken, because statistics keeps only the
+lanes up to the failing bit, so the bit that brings CHECKED to bits comes
+first.
 
 Validation
 ==========
@@ -212,9 +225,14 @@ Abort
 An abort ends every armed or active command in the cycle it reaches the
 dispatcher, one cycle after its write is decided. The dispatcher then
 waits until every slot is free, flushes the descriptors that were queued when
-the abort arrived and writes the abort's own record. Up to four aborts can
-wait for their records at once. Each one remembers its cookie and the number
-of queued descriptors it flushes. A further abort waits without a write
-response until one of them has issued its record. The B response of the
-AXI4-Lite port is therefore delayed only when four aborts are already waiting
-for a full record ring.
+the abort arrived and writes the abort's own record. The aborts that wait for
+their records are kept in a queue of four entries, each with its cookie and
+the number of queued descriptors it flushes.
+
+An abort is counted from the cycle in which its write is decided until the
+cycle in which its record is handed to the record writer, both included. Its
+entry is made one cycle after the write is decided, which is safe because no
+other write can be decided in those two cycles. An abort write decided while
+four are counted is refused like a push to a full queue. It is answered with
+SLVERR, changes nothing and sets QUEUE_OVERFLOW. No write is held, so the
+host can always write RING_RD to free a full record ring.

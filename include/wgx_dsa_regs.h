@@ -66,6 +66,7 @@
 #define WGX_EQ_TAPS                 10u
 #define WGX_TARGET_TAPS             4u
 #define WGX_QUEUE_DEPTH             16u
+#define WGX_ABORT_DEPTH             4u
 #define WGX_DESC_WORDS              8u
 #define WGX_USER_PATTERN_WORDS      128u
 #define WGX_USER_PATTERN_BITS       4096u

@@ -41,6 +41,14 @@ module wgx_cmd_ctrl
     input  np_tap_t       [             1:0] i_np_taps,
     output logic                             o_count_stop,
 
+    // Checker output and the context of its gate
+    input logic i_chk_valid,
+    input logic i_chk_first,
+    input logic i_chk_tag,
+    input logic i_chk_lock_fail,
+    input logic i_chk_measure,
+    input logic i_chk_measure_tag,
+
     // Engine units
     output eng_cmd_t [CMD_ENGINES-1:0] o_eng_cmd,
     input  eng_rsp_t [CMD_ENGINES-1:0] i_eng_rsp,
@@ -355,6 +363,12 @@ module wgx_cmd_ctrl
       .i_np_taps         (i_np_taps),
       .i_gate_summary    (i_gate_summary),
       .o_count_stop      (o_count_stop),
+      .i_chk_valid       (i_chk_valid),
+      .i_chk_first       (i_chk_first),
+      .i_chk_tag         (i_chk_tag),
+      .i_chk_lock_fail   (i_chk_lock_fail),
+      .i_chk_measure     (i_chk_measure),
+      .i_chk_measure_tag (i_chk_measure_tag),
       .o_cmd             (o_eng_cmd[ENG_PRIMARY]),
       .i_rsp             (i_eng_rsp[ENG_PRIMARY]),
       .i_window_base     (i_windows[DMA_AVERAGE].base),

@@ -31,6 +31,14 @@ module wgx_cmd_primary
     input  gate_summary_t       i_gate_summary,
     output logic                o_count_stop,
 
+    // Checker output and the context of its gate
+    input logic i_chk_valid,
+    input logic i_chk_first,
+    input logic i_chk_tag,
+    input logic i_chk_lock_fail,
+    input logic i_chk_measure,
+    input logic i_chk_measure_tag,
+
     // Averager and its DMA client
     output eng_cmd_t                  o_cmd,
     input  eng_rsp_t                  i_rsp,
@@ -69,6 +77,9 @@ module wgx_cmd_primary
   // Cycles from the end of a measure to its record, covering the stop pulse
   // register and the four cycles statistics needs to settle its counters.
   localparam int SETTLE_CYCLES = 5;
+  // Cycles from a block at the checker output to its increment in
+  // statistics, the cycle in which statistics gives the exact stop.
+  localparam int COUNT_LATENCY = ERR_LATENCY + 5;
   localparam int RESULT_MODE = 0;
   localparam int RESULT_TAPS = 1;
 
@@ -128,6 +139,7 @@ module wgx_cmd_primary
   logic summary_use;
   logic sync_fail;
   logic lock_fail;
+  logic lock_fail_bits;
   logic end_now;
   logic rise_measured;
   logic rise_average;
@@ -147,10 +159,9 @@ module wgx_cmd_primary
                        (state_r == PRI_ACTIVE);
   assign sync_fail = summary_use && !i_gate_summary.sync_found && (sync_limit_r != '0) &&
                      (sync_run_r + 1'b1 >= sync_limit_r);
-  assign lock_fail = summary_use &&
-                     (i_gate_summary.lock_fail ||
-                      (i_gate_summary.sync_found && !i_gate_summary.locked &&
-                       (lock_limit_r != '0) && (lock_run_r + 1'b1 >= lock_limit_r)));
+  assign lock_fail = lock_fail_bits ||
+                     (summary_use && i_gate_summary.sync_found && !i_gate_summary.locked &&
+                      (lock_limit_r != '0) && (lock_run_r + 1'b1 >= lock_limit_r));
   assign end_now = !average_r && (state_r == PRI_ACTIVE) &&
                    (i_meas_done || sync_fail || lock_fail || i_abort);
   assign rise_measured = !average_r && i_rise && (start || (state_r == PRI_ACTIVE && !end_now));
@@ -331,14 +342,16 @@ module wgx_cmd_primary
   // -------------------------------------------------------------------------
   // Gate summaries in flight
   // -------------------------------------------------------------------------
-  // Summaries arrive in gate order long after the gate rose. Those still owed
-  // to earlier commands when a measure starts are skipped.
+  // Summaries arrive in gate order long after the gate rose, one for every
+  // gate of a measure or an average. Those still owed to earlier commands
+  // when a measure starts are skipped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_r <= '0;
       skip_r     <= '0;
     end else begin
-      inflight_r <= inflight_r + INFLIGHT_W'(rise_measured) - INFLIGHT_W'(i_gate_summary.valid);
+      inflight_r <= inflight_r + INFLIGHT_W'(rise_measured || rise_average) -
+                    INFLIGHT_W'(i_gate_summary.valid);
       if (start) begin
         skip_r <= inflight_r - INFLIGHT_W'(i_gate_summary.valid);
       end else if (i_gate_summary.valid && skip_r != '0) begin
@@ -346,6 +359,52 @@ module wgx_cmd_primary
       end
     end
   end
+
+  // -------------------------------------------------------------------------
+  // Lock failure by bits
+  // -------------------------------------------------------------------------
+  // The checker reports a lock failure in any gate. It ends this measure in
+  // the gates the measure owns, COUNT_LATENCY cycles later, when statistics
+  // counts the failing block and stops at its lane. An earlier end would let
+  // the stop pulse cut that block from the count.
+  typedef struct packed {
+    logic measured;
+    logic tag;
+  } chk_gate_t;
+
+  chk_gate_t                     chk_gate_r  [2];
+  chk_gate_t                     chk_gate;
+  logic      [COUNT_LATENCY-1:0] fail_line_r;
+  logic                          stale_clear;
+
+  always_comb begin
+    chk_gate = chk_gate_r[i_chk_tag];
+    if (i_chk_first) begin
+      chk_gate.measured = i_chk_measure;
+      chk_gate.tag      = i_chk_measure_tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_gate_r[0] <= '0;
+      chk_gate_r[1] <= '0;
+      fail_line_r   <= '0;
+    end else begin
+      if (i_chk_valid && i_chk_first) begin
+        chk_gate_r[i_chk_tag] <= chk_gate;
+      end
+      fail_line_r <= {
+        fail_line_r[COUNT_LATENCY-2:0],
+        i_chk_valid && i_chk_lock_fail && chk_gate.measured && (chk_gate.tag == tag_r)
+      };
+    end
+  end
+
+  // Every summary owed to an earlier command has arrived
+  assign stale_clear = (skip_r == '0) || ((skip_r == INFLIGHT_W'(1)) && i_gate_summary.valid);
+  assign lock_fail_bits = !average_r && (state_r == PRI_ACTIVE) && fail_line_r[COUNT_LATENCY-1] &&
+                          stale_clear;
 
   // -------------------------------------------------------------------------
   // Gate context
@@ -433,5 +492,6 @@ module wgx_cmd_primary
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd.abort |-> !o_cmd.arm);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd.abort |=> !o_cmd.abort);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rise_measured && rise_average));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_r <= inflight_r);
 
 endmodule

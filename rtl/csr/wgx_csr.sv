@@ -152,9 +152,7 @@ module wgx_csr
   assign wr_is_word7    = (wr_page == PAGE_CONTROL) && (wr_offset == REG_QUEUE_WORD7[7:0]);
   assign wr_is_abort    = wr_is_word7 && (stage_r[0][7:0] == OP_ABORT);
 
-  // An abort waits while the dispatcher has no room to record it; the write
-  // is held without a response until then.
-  assign wr_fire        = have_aw && have_w && !(wr_is_abort && i_status[STATUS_ABORT_FULL]);
+  assign wr_fire        = have_aw && have_w;
 
   // -------------------------------------------------------------------------
   // Write decode
@@ -167,7 +165,7 @@ module wgx_csr
   logic [STAGE_WORDS-1:0] stage_we;
   logic                   push;
   logic                   abort;
-  logic                   push_refused;
+  logic                   queue_refused;
   logic                   shadow_we;
   logic                   setup_write_hit;
   logic [DMA_CLIENTS-1:0] base_lo_we;
@@ -185,7 +183,7 @@ module wgx_csr
     stage_we      = '0;
     push          = 1'b0;
     abort         = 1'b0;
-    push_refused  = 1'b0;
+    queue_refused = 1'b0;
     shadow_we     = 1'b0;
     base_lo_we    = '0;
     base_hi_we    = '0;
@@ -202,10 +200,15 @@ module wgx_csr
             REG_IRQ_ENABLE[7:0]: irq_enable_we = 1'b1;
             REG_CHANNEL_ID[7:0]: channel_we = 1'b1;
             REG_QUEUE_WORD7[7:0]: begin
-              if (wr_is_abort) begin
+              // An abort that finds four unfinished is refused like a push to
+              // a full queue, so the write channel stays free for RING_RD.
+              if (wr_is_abort && i_status[STATUS_ABORT_FULL]) begin
+                queue_refused = 1'b1;
+                wr_slverr    = 1'b1;
+              end else if (wr_is_abort) begin
                 abort = 1'b1;
               end else if (i_queue_full) begin
-                push_refused = 1'b1;
+                queue_refused = 1'b1;
                 wr_slverr    = 1'b1;
               end else begin
                 push = 1'b1;
@@ -341,7 +344,7 @@ module wgx_csr
 
   always_comb begin
     irq_cause               = i_irq_set;
-    irq_cause[IRQ_OVERFLOW] = i_irq_set[IRQ_OVERFLOW] | push_refused;
+    irq_cause[IRQ_OVERFLOW] = i_irq_set[IRQ_OVERFLOW] | queue_refused;
   end
 
   always_ff @(posedge i_clk) begin
@@ -662,6 +665,7 @@ module wgx_csr
       o_axil_rresp
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(push && abort));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort |-> !i_status[STATUS_ABORT_FULL]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (push_r || abort_r) |-> !wr_fire);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> commit_pending_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid |-> rd_busy_r);

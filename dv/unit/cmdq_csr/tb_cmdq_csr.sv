@@ -75,6 +75,9 @@ module tb;
   gate_summary_t                    summary = '0;
   logic                             count_stop;
   logic          [  IRQ_CAUSES-1:0] tb_irq_set = '0;
+  blk_hdr_t                         chk_hdr = '0;
+  logic                             chk_lock_fail = 0;
+  gate_ctx_t                        chk_ctx = '0;
   eng_cmd_t      [ CMD_ENGINES-1:0] eng_cmd;
   eng_rsp_t      [ CMD_ENGINES-1:0] eng_rsp;
   logic          [ CMD_ENGINES-1:0] eng_open;
@@ -167,6 +170,12 @@ module tb;
       .i_pred_err_saturated(pred_sat),
       .i_np_taps           (np_taps),
       .o_count_stop        (count_stop),
+      .i_chk_valid         (chk_hdr.valid),
+      .i_chk_first         (chk_hdr.first),
+      .i_chk_tag           (chk_hdr.tag),
+      .i_chk_lock_fail     (chk_lock_fail),
+      .i_chk_measure       (chk_ctx.measure),
+      .i_chk_measure_tag   (chk_ctx.engine[ENG_PRIMARY].tag),
       .o_eng_cmd           (eng_cmd),
       .i_eng_rsp           (eng_rsp),
       .o_rec_req           (rec_req),
@@ -774,6 +783,18 @@ module tb;
     summary = '0;
   endtask
 
+  // Checker stand-in: one block of a gate, with the context that the gate
+  // had at its rise
+  task automatic chk_block(gate_ctx_t gate_ctx, bit tag, bit first, bit last, bit lock_fail);
+    @(negedge clk);
+    chk_hdr       = '{valid: 1'b1, first: first, last: last, tag: tag, count: '0};
+    chk_ctx       = gate_ctx;
+    chk_lock_fail = lock_fail;
+    @(negedge clk);
+    chk_hdr       = '0;
+    chk_lock_fail = 1'b0;
+  endtask
+
   task automatic check(bit cond, string what);
     if (!cond) begin
       $error("check failed: %s", what);
@@ -830,6 +851,27 @@ module tb;
 
   task automatic stage_abort(logic [15:0] cookie);
     wr(12'h020, make_desc(OP_ABORT, cookie) [0]);
+  endtask
+
+  // Writes QUEUE_WORD7 and fails if the write has no response within 200
+  // cycles. The ring is then freed, so that a held write can finish.
+  task automatic abort_answered(logic [1:0] exp_resp, string what);
+    bit answered;
+    answered = 1'b0;
+    fork
+      begin
+        wr(12'h03C, 32'h0, exp_resp);
+        answered = 1'b1;
+      end
+      begin
+        idle(200);
+        if (!answered) begin
+          $error("%s: no write response within 200 cycles", what);
+          errors++;
+          ring_full = 1'b0;
+        end
+      end
+    join
   endtask
 
   // -------------------------------------------------------------------------
@@ -1441,8 +1483,9 @@ module tb;
   endtask
 
   task automatic test_measure_ends();
-    desc_t d;
-    int    stops;
+    desc_t     d;
+    int        stops;
+    gate_ctx_t gate_ctx;
     $display("test: measure endings");
     stops = stop_pulses;
     // Sync fail after four gates without a mark, with stale summaries of an
@@ -1513,9 +1556,12 @@ module tb;
     push_desc_words(measure_desc(16'hE003, 48'd0));
     wait_status(0, 1);
     gate_rise();
+    gate_ctx = ctx;
     gate_fall();
     slip_unresolved = 1'b1;
     expect_record(OP_MEASURE, ST_LOCK_FAIL, 16'hE003, DERR_NONE, 1);
+    chk_block(gate_ctx, 1'b0, 1'b1, 1'b0, 1'b0);
+    chk_block(gate_ctx, 1'b0, 1'b0, 1'b1, 1'b1);
     send_summary(1, 1, 1);
     wait_records();
     slip_unresolved = 1'b0;
@@ -1729,22 +1775,16 @@ module tb;
     check(resp == AXI_RESP_OKAY, "abort refused");
     wait_records();
 
-    // More aborts than free slots hold the last write until one drains
+    // One abort with the record writer and four counted refuse the sixth
     ring_full = 1'b1;
-    for (int i = 0; i < 6; i++) expect_record(OP_ABORT, ST_DONE, 16'(16'h0B00 + i));
+    for (int i = 0; i < 5; i++) expect_record(OP_ABORT, ST_DONE, 16'(16'h0B00 + i));
     for (int i = 0; i < 5; i++) begin
       stage_abort(16'(16'h0B00 + i));
       wr(12'h03C, 32'h0);
     end
     stage_abort(16'h0B05);
-    fork
-      wr(12'h03C, 32'h0);
-      begin
-        idle(60);
-        check(expected.size() == 6 && !u_host.bvalid, "abort answered with no slot");
-        ring_full = 1'b0;
-      end
-    join
+    abort_answered(AXI_RESP_SLVERR, "sixth abort");
+    ring_full = 1'b0;
     wait_records();
     do_reset();
   endtask
@@ -2528,6 +2568,154 @@ module tb;
   endtask
 
   // -------------------------------------------------------------------------
+  // Abort limit
+  // -------------------------------------------------------------------------
+  task automatic test_abort_limit();
+    logic [1:0] resp;
+    $display("test: abort refused while four are counted, RING_RD still written");
+    wr(12'h014, 32'h2);
+    push_check(make_desc(opcode_e'(8'd0), 16'h6E0), ST_DESC_ERROR, DERR_OPCODE);
+    rd_check(12'h010, 32'h4);
+    wr(12'h010, 32'h4);
+
+    // The ring holds the DESC_ERROR record. The first abort's record goes to
+    // the record writer, which waits, and the next four are counted.
+    ring_full = 1'b1;
+    for (int i = 0; i < 5; i++) begin
+      stage_abort(16'(16'h6A0 + i));
+      wr(12'h03C, 32'h0);
+    end
+    rd_check(12'h010, 32'h0);
+    rd_check(12'h00C, 32'h40);
+    stage_abort(16'h6AF);
+    abort_answered(AXI_RESP_SLVERR, "abort beyond four");
+    rd_check(12'h010, 32'h2);
+    idle(2);
+    check(irq, "QUEUE_OVERFLOW of a refused abort raised no irq");
+    wr(12'h010, 32'h2);
+    rd_check(12'h040, 32'h200);
+    check(stub_aborts(ENG_PRIMARY) == 0, "a refused abort reached an engine");
+
+    // RING_RD is accepted at once and frees the ring
+    wr(12'h254, 32'h1);
+    check(ring_rd == 16'h1, "RING_RD write");
+    for (int i = 0; i < 5; i++) expect_record(OP_ABORT, ST_DONE, 16'(16'h6A0 + i));
+    ring_full = 1'b0;
+    wait_records();
+    rd_check(12'h00C, 32'h0);
+
+    // An abort is counted through the cycle its record is handed over, so
+    // a write decided in that cycle is refused and one in the next is taken.
+    for (int offset = 0; offset < 2; offset++) begin
+      ring_full = 1'b1;
+      for (int i = 0; i < 5; i++) begin
+        stage_abort(16'(16'h6C0 + 8 * offset + i));
+        wr(12'h03C, 32'h0);
+      end
+      stage_abort(16'(16'h6C5 + 8 * offset));
+      for (int i = 0; i < 5; i++) expect_record(OP_ABORT, ST_DONE, 16'(16'h6C0 + 8 * offset + i));
+      if (offset == 1) expect_record(OP_ABORT, ST_DONE, 16'(16'h6C5 + 8 * offset));
+      ring_full = 1'b0;
+      while (!u_cmd_ctrl.abt_fifo_pop) @(negedge clk);
+      if (offset == 1) @(negedge clk);
+      axil_write_now(12'h03C, 32'h0);
+      axil_finish_b(resp);
+      check(resp == ((offset == 0) ? AXI_RESP_SLVERR : AXI_RESP_OKAY), $sformatf(
+            "abort decided %0d cycles after the hand-over answered %0d", offset, resp));
+      wait_records();
+    end
+    rd_check(12'h010, 32'h2);
+    do_reset();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Lock failure by bits
+  // -------------------------------------------------------------------------
+  // The end is met COUNT_LATENCY cycles after the failing block leaves the
+  // checker, and an abort that reaches the dispatcher in that cycle or later
+  // leaves it LOCK_FAIL.
+  localparam int FAIL_END = ERR_LATENCY + 5;
+
+  task automatic lock_fail_abort(logic [15:0] cookie, int abort_after, status_e status);
+    gate_ctx_t       gate_ctx;
+    logic      [1:0] resp;
+    int              stops;
+    stops = stop_pulses;
+    push_desc_words(measure_desc(cookie, 48'd0));
+    wait_status(0, 1);
+    gate_rise();
+    gate_ctx = ctx;
+    idle(20);
+    stage_abort(16'(cookie + 16'h100));
+    expect_record(OP_MEASURE, status, cookie, DERR_NONE, 1);
+    expect_record(OP_ABORT, ST_DONE, 16'(cookie + 16'h100));
+    chk_block(gate_ctx, 1'b1, 1'b1, 1'b0, 1'b0);
+    idle(5);
+    // The failing block leaves the checker in cycle c, and the abort
+    // reaches the dispatcher in cycle c + abort_after.
+    chk_block(gate_ctx, 1'b1, 1'b0, 1'b0, 1'b1);
+    idle(abort_after - 2);
+    axil_write_now(12'h03C, 32'h0);
+    axil_finish_b(resp);
+    check(resp == AXI_RESP_OKAY, "abort refused");
+    wait_records();
+    check(stop_pulses == stops + 1, "stop pulses of a lock failure");
+    gate_fall();
+    chk_block(gate_ctx, 1'b1, 1'b0, 1'b1, 1'b0);
+    send_summary(1, 0, 1);
+  endtask
+
+  task automatic test_lock_fail_bits();
+    gate_ctx_t gate_ctx;
+    gate_ctx_t open_ctx;
+    int        stops;
+    $display("test: lock failure by bits against an abort");
+    lock_fail_abort(16'h7D0, 250, ST_LOCK_FAIL);
+    lock_fail_abort(16'h7D2, FAIL_END, ST_LOCK_FAIL);
+    lock_fail_abort(16'h7D4, FAIL_END - 1, ST_ABORTED);
+
+    // Failures in a gate of the measure before and in a gate that no
+    // measure owns leave the measure running.
+    push_desc_words(measure_desc(16'h7E0, 48'd0));
+    wait_status(0, 1);
+    gate_rise();
+    gate_ctx = ctx;
+    gate_fall();
+    stage_abort(16'h7E1);
+    expect_record(OP_MEASURE, ST_ABORTED, 16'h7E0, DERR_NONE, 1);
+    expect_record(OP_ABORT, ST_DONE, 16'h7E1);
+    wr(12'h03C, 32'h0);
+    wait_records();
+    stops = stop_pulses;
+    @(negedge clk);
+    read_gate = 1'b1;
+    idle(2);
+    open_ctx = ctx;
+    check(!open_ctx.measure, "gate open before the measure is owned");
+    push_desc_words(measure_desc(16'h7E2, 48'd0));
+    wait_status(0, 1);
+    @(negedge clk);
+    read_gate = 1'b0;
+    idle(4);
+    gate_rise();
+    check(ctx.measure && ctx.cmd_first, "measure started");
+    chk_block(gate_ctx, 1'b0, 1'b1, 1'b0, 1'b1);
+    chk_block(gate_ctx, 1'b0, 1'b0, 1'b1, 1'b0);
+    send_summary(1, 0, 1);
+    chk_block(open_ctx, 1'b1, 1'b1, 1'b0, 1'b1);
+    chk_block(open_ctx, 1'b1, 1'b0, 1'b1, 1'b0);
+    idle(2 * FAIL_END);
+    check(status_word[0] && stop_pulses == stops, "a failure of another gate ended the measure");
+    stage_abort(16'h7E3);
+    expect_record(OP_MEASURE, ST_ABORTED, 16'h7E2, DERR_NONE, 1);
+    expect_record(OP_ABORT, ST_DONE, 16'h7E3);
+    wr(12'h03C, 32'h0);
+    wait_records();
+    gate_fall();
+    do_reset();
+  endtask
+
+  // -------------------------------------------------------------------------
   // Sequence
   // -------------------------------------------------------------------------
   initial begin
@@ -2556,6 +2744,8 @@ module tb;
     test_ring_full();
     test_record_fields();
     test_reset_all_active();
+    test_abort_limit();
+    test_lock_fail_bits();
     idle(20);
     errors += stub_protocol_errors();
     if (errors == 0 && expected.size() == 0) $display("TEST PASSED");
