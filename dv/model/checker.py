@@ -16,6 +16,8 @@ COUNTERS = len(COUNTER_NAMES)
 COUNTER = {name: i for i, name in enumerate(COUNTER_NAMES)}
 COUNTER_MAX = (1 << 48) - 1
 SLIP_RANGE = 8
+YHAT_MIN = -2048
+YHAT_MAX = 2047
 EVENT_CLASSES = 16
 
 PATTERN_CODE = {"prbs7": 0, "prbs9": 1, "prbs11": 2, "prbs15": 3,
@@ -250,6 +252,7 @@ class Measure:
             else:
                 a = 2 * state["decided"][j] - 1
             total += level * a
+        total = min(max(total, YHAT_MIN), YHAT_MAX)
         self._add("ENERGY", total * total)
 
         # Error events
