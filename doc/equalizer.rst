@@ -137,7 +137,7 @@ the gate before it, so the taps and the late steps of that gate carry over.
 The loop delay of about 270 blocks limits the step. On a three-tap channel at
 full rate in the unit test, mu_shift 13 converges in ten sectors, mu_shift 11
 settles with ten times the error power, and mu_shift 9 diverges. The reset
-value of 10 is too large for signal levels near full scale.
+value is 13.
 
 Gate Contexts
 -------------

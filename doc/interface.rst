@@ -109,7 +109,9 @@ User pattern memory     Not reset. It keeps its contents.
 
 In the first cycle after i_rst_n is sampled high the subordinate accepts a
 transfer in the usual way, and the sample path accepts samples. A gate that
-was open during reset is ignored until i_read_gate has been seen low.
+was open during reset is ignored until i_read_gate has been seen low, and the
+first gate after that is not delayed by the spacing rule of section Setup
+Commit and Gate Context.
 
 Host Interface
 ==============
@@ -197,7 +199,7 @@ Bits   Field             Meaning
 1      CAPTURE_BUSY      A scope command is armed or active
 2      STREAM_BUSY       A stream command is armed or active
 3      HISTO_BUSY        A histogram command is armed or active
-4      GATE              i_read_gate as seen by the dispatcher
+4      GATE              The instance's gate, which every unit sees
 6      RECORD_WAIT       A record waits for space in the record ring
 7      SETUP_COMMIT      Same as CONTROL bit 0
 ====== ================= ==================================================
@@ -214,7 +216,8 @@ IRQ_STATUS AND IRQ_ENABLE is set, one cycle after the bit changes.
 Bit    Cause             Set when
 ====== ================= ==================================================
 0      RECORD            RING_WR advances
-1      QUEUE_OVERFLOW    A push to a full queue is refused
+1      QUEUE_OVERFLOW    A push to a full queue, or an abort while four are
+                         counted, is refused
 2      DESC_ERROR        A descriptor is retired with DESC_ERROR
 3      BUS_ERROR         A write response is SLVERR or DECERR
 4      TRUNCATED         A stream reaches the end of its region
@@ -263,8 +266,8 @@ EQ_TAPi       9:0     eq_taps[i]       Signed tap, 256 is 1.0. Reset 256 for tap
 EQ_CTRL       3:0     main_tap         Tap held fixed by LMS, 0 to 9
 EQ_CTRL       12:8    mu_shift         LMS step is 2^-mu_shift of one tap unit
 EQ_CTRL       16      eq_freeze        Taps do not adapt
-TARGET_GAIN   9:0     target_gain      Unsigned gain g of the PR4 and EPR4 targets
-TARGET_TAPi   9:0     custom_target    Signed custom target taps
+TARGET_GAIN   9:0     target_gain      Unsigned gain g of the PR4 and EPR4 targets, 0 to 1,023
+TARGET_TAPi   9:0     custom_target    Signed custom target tap, -512 to 511
 SYNC_MARK     31:0    sync_mark        Mark, bit 31 is the first bit on the media
 SYNC_CTRL     4:0     sync_tolerance   Most mismatching bits accepted
 SYNC_WINDOW   15:0    sync_start       First bit index at which the mark may begin
@@ -408,8 +411,18 @@ first sample of the gate at the front end until its first block leaves the
 detector. That part holds the command fields (the measure, average and
 cmd_first flags, engine ownership, pattern, target, eq_adapt, det_mode and
 bits limit) and the setup fields that the units behind the detector read. Up
-to eight gates are held, which covers gates that rise at least 40 cycles
-apart. The sync unit, checker, statistics, averager, stream unit and capture
+to eight gates are held.
+
+Every unit sees the instance's gate, which keeps gates at least 8 cycles
+apart and their rises at least 40 cycles apart. It rises in cycle c when
+i_read_gate is high in c, it was low in cycles c - 8 to c - 1, and its
+previous rise was in cycle c - 40 or earlier, or there was none since reset.
+It falls in the first cycle in which i_read_gate is low. A rise of
+i_read_gate that comes earlier starts the gate in the first cycle in which
+both conditions hold, if i_read_gate is still high then. The samples before
+that cycle belong to no gate, and a pulse that ends before it is no gate.
+Gates that keep this spacing at every rate in range are decided as if they
+were far apart. The sync unit, checker, statistics, averager, stream unit and capture
 unit, and the histogram unit on the error source, see the kept fields of the
 gate whose first block left the detector last, and copy what they need when
 the block marked first reaches them. Every unit behind the detector thus
@@ -536,7 +549,8 @@ wait_index is set. While a record is being assembled or waits for ring space,
 no command is popped, so such a command stays queued and an abort in that time
 flushes it.
 
-A descriptor with opcode abort never enters the queue and is never refused. It
+A descriptor with opcode abort never enters the queue. Unless it is refused
+as described below, it
 ends every armed or active command of every engine with status ABORTED, then
 retires every queued descriptor in queue order with status FLUSHED, then
 writes its own record with status DONE. An aborted command hands no further
@@ -551,12 +565,14 @@ Descriptors pushed after the abort are not flushed and run as usual.
 
 A write to QUEUE_WORD7 is decided in cycle w, the last cycle before its B
 response is presented. That is the cycle of the last of its AW and W
-handshakes, or the cycle in which a held abort is accepted. The dispatcher
-keeps up to four aborts that it has not finished, and an abort write that
-finds four is held, with AW and W taken and no B response, until the
-dispatcher finishes one. The opcode in staging word 0 in cycle w makes the
-write an abort. For a push, the fill level in cycle w decides whether it is
-refused, and QUEUE_OVERFLOW is set from cycle w + 1. The push or abort reaches
+handshakes. The opcode in staging word 0 in cycle w makes the write an
+abort. The dispatcher counts an abort from cycle w of its write until the
+cycle in which its record is handed to the record writer, both included, and
+counts at most four. A push is refused when the fill level in cycle w is 16,
+and an abort when the count in cycle w is four. A refused push or abort is
+answered with SLVERR and changes nothing, and QUEUE_OVERFLOW is set from
+cycle w + 1. No write is held, so a write of RING_RD is accepted while
+aborts wait for ring space. The push or abort reaches
 the queue and the dispatcher in cycle w + 1 and takes the staging words as
 they stand in that cycle. No write can change them there, because AWREADY and
 WREADY are low while BVALID is high, so the next write is accepted in
@@ -596,7 +612,10 @@ that an abort can meet at their end.
 Command End met in
 ======= ====================================================================
 measure The cycle of the increment that brings CHECKED to bits, so a read of
-        CHECKED with its AR handshake in the next cycle holds bits
+        CHECKED with its AR handshake in the next cycle holds bits. For
+        LOCK_FAIL by lock_fail_bits, ERR_LATENCY + 5 cycles after the block
+        that holds the limit bit leaves the checker, the cycle in which
+        statistics counts that block, whatever the gate does afterwards
 scope   The cycle after the DMA takes the last beat of the drain window
         (cycle E of the DMA section)
 histo   The cycle after the DMA takes the last of the 64 beats of the bins
@@ -1125,6 +1144,15 @@ sliding windows of 128 bits, deciding 64 bits per window. Its output block
 leaves DET_LATENCY cycles after the input block, with the same count and
 flags, in both detector modes.
 
+The PR4 and EPR4 taps are exact for every TARGET_GAIN and reach +/-1,023. A
+level beyond the range that a stage can represent is clipped to that range.
+The detector clips its levels to the sample range, as the Block Viterbi
+Detector document gives, and the ideal samples of the error stage and the
+levels of the timing slicer saturate to the 12-bit range of yhat. With PR4
+or EPR4 above a gain of 511 no equalizer output reaches the slicer threshold
+next to level 0, so the timing loop receives no error and holds its phase
+and step.
+
 Noise-Predictive Detection
 --------------------------
 
@@ -1434,6 +1462,7 @@ The table lists every error the instance reports.
 Condition                              Outcome
 ====================================== ===========================================================
 Push to a full queue                   SLVERR, descriptor dropped, QUEUE_OVERFLOW set
+Abort while four aborts are counted    SLVERR, abort dropped, QUEUE_OVERFLOW set
 Descriptor fails validation            Record with DESC_ERROR and the cause, not executed
 Unmapped AXI4-Lite address             SLVERR, read data zero
 Write to a read-only register          SLVERR, no change
