@@ -35,7 +35,15 @@ cmdq_csr               Every register, queue full with a pop in the same cycle, 
                        errors, setup commit rules, counter snapshot reads, W1C against
                        a set, reset in mid-traffic and an access right after reset,
                        NP_TAPS and NP_CTRL, det_mode in the gate context, counter 26
-                       and the measure's result words
+                       and the measure's result words. Behind a record that waits for ring
+                       space five aborts are taken and the sixth is refused with SLVERR
+                       and QUEUE_OVERFLOW, while a RING_RD write is still taken at once,
+                       and an abort written in the cycle in which a counted abort's record
+                       is handed over is refused, one written a cycle later taken. A
+                       measure whose lock fails by bits ends LOCK_FAIL against an abort in
+                       the end cycle or 250 cycles later and ABORTED against one a cycle
+                       before the end, and failures in a gate of an earlier measure or of
+                       no measure leave it running
 cmdq_ctx_queue         Gate contexts held from the front end's start to the detector
                        output for 400 gates 40 to 700 cycles apart, against a
                        dispatcher context that changes in every cycle
@@ -64,6 +72,10 @@ timing_fit_span        Cycles from each fit window's last T-sample to the first 
 timing_fit_windows     phi(j) of every fit window against the fit model within 0.0115 T,
                        the quantization of the arctangent, bias and reciprocal tables, on
                        noise-free preambles whose corrections split windows
+timing_ted             Slicer levels and MM products of the timing error detector against
+                       a model for 120 targets, PR4 and EPR4 at gains up to 1,023 and
+                       random custom targets, clipped levels included, with partial blocks
+                       and a zero product for a lane without a predecessor in its gate
 repack_stream          Random counts, flush at every fill level, reset in a gate
 equalizer_fir          Filter against a model, history reset at gate start
 equalizer_lms          LMS convergence on a known channel
@@ -81,9 +93,30 @@ equalizer_edges        Gates whose first blocks are 40 cycles apart with a decoy
                        row that wrap the load epoch, ML and NP gates with taps at both
                        ends, a reset in mid-gate, o_np_taps every cycle and eps every
                        block against the rule
+equalizer_gain         Error stage against the model over 60 gates, PR4 and EPR4 at
+                       TARGET_GAIN up to 1,023 (mostly 512 or more, 512 and 1,023
+                       included) and random custom targets, with y, the aligned stream,
+                       yhat and e of every lane exact, clipped yhat included, and
+                       adaptation on or off at random
 detector_stream        Bit-exact decisions against a Python Viterbi model, every target,
                        gates of 4,097 to 4,160 samples 64 cycles apart at full rate,
                        partial last blocks, gates ending mid-block, target changes
+detector_levels        Level tables of both context copies after each load against the
+                       detector model: taps in force, ML levels, prediction taps and the
+                       32 squares of the whitened levels, for PR4 and EPR4 at gains of 64
+                       to 1,023 and random custom targets, in ML and NP modes, with tap
+                       pairs at the corners of their range and at random
+detector_np            Bit-exact NP decisions against the Python model: noiseless gates of
+                       every target, zero taps against ML, corner taps with full-scale
+                       samples and large targets, taps that change in every cycle or every
+                       block with each window taking those of its start block, short gates
+                       ending mid-block at lower rates, reset in mid-gate, and ML and NP
+                       gates alternating 64 cycles apart
+detector_spacing       Bit-exact decisions of gates that keep the read gate rule at 7.52
+                       samples a cycle: a gate of 125 cycles before a long one, gates of
+                       107 to 129 cycles, twelve gates of 32 cycles rising every 40 cycles
+                       on constant input, periodic gates at the lengths with the least
+                       engine margin, and random gates of 1 to 300 cycles
 sync_mark              Mark within and beyond tolerance, outside the window, misses
 checker_prbs           Every PRBS, lock bound, constant streams never lock, erased
                        region, loss and relock, slips of 1 to 8 bits and beyond
@@ -104,6 +137,14 @@ stream_gates           Both sources, trailers, gates 64 cycles apart, OVERRUN wi
                        stream
 histo_bins             Every source bin by bin, clamping, saturation at 4-bit bins,
                        several gates, readout backpressure, aborts, reset
+gate_qual              The qualified read gate cycle by cycle against a Python model of
+                       the rule over 60,000 cycles of random high and low runs of 1 to 300
+                       cycles, with resets in gates, in gaps and back to back
+gate_instance          Random read gates through wgx_dsa at 3.6 Gb/s +0.2 % under one
+                       unbounded measure, first the limit cases of detector_spacing at the
+                       pins (gates 1 and 4 cycles apart, twelve gates rising every 40
+                       cycles), with every assertion of the instance holding, the engine
+                       start rule of the detector included
 ====================== ===================================================================
 
 Top-Level Tests
@@ -119,6 +160,11 @@ regs_random                  Random register traffic against a register model
 measure_basic                EPR4 and PRBS7 over three gates, DONE
 measure_patterns             Every PRBS and a user pattern, equalizer adapting and fixed
 measure_targets              PR4, EPR4 and a custom target
+target_gain_high,            Measures at 1.92 Gb/s on PR4 with TARGET_GAIN 593 and on EPR4 with
+target_gain_epr4             700, beyond the sample range, with fixed taps aimed at the
+                             detector's clipped levels, which the model's bit-exact detector
+                             decides as written: counters exact, ENERGY from the clipped yhat
+                             and MSE within 25 % of the model's sum
 measure_back_to_back         Measures with different targets and patterns on gates 64 cycles
                              apart
 measure_frontend             DC offset, asymmetry and gain loop in the readback
@@ -131,10 +177,18 @@ setup_commit                 Setup writes around the commit, a write in the comm
 abort_states                 Abort idle, armed, active, with records waiting and with queued
                              commands
 queue_full                   Push to a full queue, abort of a full queue
+abort_refused                With a one-record ring full, five aborts answered behind the
+                             waiting record and the sixth refused with SLVERR, QUEUE_OVERFLOW
+                             and its interrupt, then the records released one RING_RD step at a
+                             time, in order, with a released place taking another abort
 desc_errors                  Every descriptor error cause
 ring_full                    Records waiting for ring space
 sync_fail, lock_fail,        The failure endings of a measure
 lock_fail_bits
+lock_fail_abort              A measure on data that never lock, ending LOCK_FAIL at its
+                             lock_fail_bits limit of 291, and an abort written about 250 cycles
+                             later in the same gate that leaves the record LOCK_FAIL with BITS
+                             at 291
 relock_slip_prbs             Error burst forcing relock, slip sizes
 prbs23_long                  One unbounded measure gate over a whole PRBS-23 period, with
                              erased regions, error bursts that force relock and slips, every
@@ -161,15 +215,31 @@ short_commit_stats_600       lock limit, with a stream over both gates: the shor
                              flags are those of its own setup, and both records exact
 short_commit_close           The same with gaps of 64 cycles between a long, a short and a
                              whole gate, so that three gates are in the equalizer at once
-close_gates_targets*         A long gate with an adapting EPR4 measure, a short unowned gate
-                             and a gate whose measure commits another target and taps, 64
-                             cycles apart at 1.92 and 3.6 Gb/s: counters exact, MSE bounded,
-                             and the error histogram of the long gate bounded by the model
+close_gates_targets*         A long gate with an adapting EPR4 measure, a short unowned gate of
+                             150, 600 or 3,000 T-samples and a gate whose measure commits
+                             another target and taps, 64 cycles apart at 1.92 and 3.6 Gb/s:
+                             counters exact, MSE bounded, and the error histogram of the long
+                             gate bounded by the model
 close_gates_np*              The same shape with NP measures that adapt their predictor, the
                              second loading other NP_TAPS, with its record's taps held to
                              the model's trajectory
 close_tiny_gates_slow,       One measure over ten gates of 20 cycles rising 40 cycles apart
 close_tiny_gates_fast        and a whole gate, at 1.92 and 3.6 Gb/s, every counter exact
+gap_short_1,                 A stream of two gates whose read gates are 1, 4, 7 or 8 cycles
+gap_short_4,                 apart at 3.6 Gb/s +0.2 % and 1 cycle apart at 1.92 Gb/s -0.2 %,
+gap_short_7,                 after a first gate of 107 to 129 cycles. The second gate opens once
+gap_short_8,                 the read gate has been low 8 cycles, STATUS.GATE stays low until
+gap_short_slow               then, and every streamed bit and flag equals the model's for the
+                             gates as the instance forms them
+gap_rises_36,                Twelve read gates 36 or 32 cycles high rising every 40 cycles on
+gap_rises_32                 zero input at 3.6 Gb/s, streamed as the instance forms them: each
+                             trailer counts the gate's free-running T-instants within one, no
+                             error flag is set, and nothing is written after the last trailer
+gap_limit                    A stream of 14 gates of 20 to 159 cycles at 3.6 Gb/s +0.2 %, each
+                             rising 8 cycles after the previous one falls or 40 cycles after it
+                             rises, whichever is later: every gate formed as drawn, every
+                             streamed bit and flag equal to the model's, and gates too short for
+                             the preamble judged by their count and trailer
 lock_fail_sync_gap           A gate without a mark inside a run of gates without lock
 slip_unresolved              FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
 snr_sweep_mid,               SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's
@@ -359,6 +429,8 @@ in its .sby file.
 ============ ========================================================================
 Proof        Property
 ============ ========================================================================
+arith        The carry-save tree, prefix adder, Booth multiply-add and saturating
+             pair adder equal the plain operators
 cmd_queue    Every accepted push leaves once, by pop, in order
 dma          Bursts keep the AXI rules, their window and their region, at most eight
              outstanding, stream first; every written beat is the next beat of its
@@ -368,7 +440,11 @@ dma          Bursts keep the AXI rules, their window and their region, at most e
 averager     Every lane of a block reaches its bank once, and a block that wraps is
              split
 repack       Samples are conserved and kept in order through flushes
-detector     Each block goes to exactly one engine and returns in order
+detector     Each window starts on exactly one engine, the next in the rotation, and
+             every block returns after the fixed latency, in order
+det_acs      Path metrics within 3R of state 0 and the two candidates of each compare
+             within 4R, R being the spread of the branch metrics
+det_table    The taps, history and level table of an engine hold while it is busy
 checker      Lock within the bound on clean PRBS7 input, never on all zeros
 ============ ========================================================================
 

@@ -802,16 +802,16 @@ def np_relock_burst(build_dir):
 
 
 def window_decisions(bench, info, y, taps):
-    """Decisions of a gate whose window w takes the taps of block 8w - 4 of `taps`.
+    """Decisions of a gate whose window w takes the taps of block 8w of `taps`.
 
-    That block holds the window's first sample. The taps in force then are
-    those after the adaptation of earlier blocks, which the trajectory of
-    the model gives one row a block.
+    That block starts the window and holds the first sample it decides. The
+    taps in force then are those after the adaptation of earlier blocks,
+    which the trajectory of the model gives one row a block.
     """
     decided = np.zeros(len(y), dtype=np.uint8)
     by_pair = {}
     for w in range((len(y) + npml.BLOCK - 1) // npml.BLOCK):
-        row = min(max(8 * w - 4, 0), len(taps) - 1)
+        row = min(8 * w, len(taps) - 1)
         by_pair.setdefault(tuple(int(v) for v in taps[row]), []).append(w)
     for pair, windows_of in by_pair.items():
         bits = decide(bench, info, y, pair)
