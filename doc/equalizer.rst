@@ -94,17 +94,18 @@ so a = -1.
 Value        Bits     Format
 ============ ======== ==================================================
 g(j)         11       Signed target tap of the gate's context copy
-yhat         12       Sum of +-g(j), saturated to -2,048 to 2,047
-e            12       y - yhat, saturated to -2,048 to 2,047
+yhat         12       Sum of +-g(j), clipped to -512 to 511
+e            12       y - yhat, -1,023 to 1,023
 ============ ======== ==================================================
 
 The taps of PR4 and EPR4 reach +-1,023 at the largest TARGET_GAIN, and the
 custom taps are the 10-bit register values sign-extended. The ideal sample is
-not clipped to the range of y. It saturates only for EPR4 above a gain of 511
-and for the custom target -512, -512, -512, -512. A target whose levels lie
-beyond the range of y therefore leaves a lasting error in e, and LMS drives
-the taps towards their limits. The yhat and e lanes at or past count read
-zero. The header, checked and locked of o_err are those of i_chk.
+clipped to the range of y, as the Instance Interface (Equalizer and Detector)
+requires of every stage that uses a level of the target. A level beyond that
+range is therefore met by a saturated equalizer output with an error of 0.
+The saturation of e to 12 bits is kept but cannot be reached. The yhat and e
+lanes at or past count read zero. The header, checked and locked of o_err are
+those of i_chk.
 
 LMS
 ---

@@ -1069,6 +1069,14 @@ unit emits T-samples only while the gate is open, from the first sample of
 the gate. The arithmetic of the loops is given in the Sample Path Arithmetic
 document.
 
+The timing error is the Mueller-Muller product of the T-samples and the
+slicer levels, so the timing loop's gain grows with the product of the
+equalized amplitude and the target's levels. TR_GAIN is set for EPR4 at the
+reset TARGET_GAIN, and a target whose levels are several times larger needs
+its loop gains lowered to match. PR4 at a gain of 593, for example, with the
+equalizer output near the clipped levels, gives products about eight times
+those of EPR4 at the reset gain.
+
 With zps_enable set, the zero-phase start fits a line of phase against
 T-sample index over the preamble and corrects the NCO after every window.
 The T-samples from fit_start on are cut into N consecutive windows of 16,
@@ -1124,34 +1132,34 @@ EPR4       g, g, -g, -g
 custom     TARGET_TAP0 to TARGET_TAP3
 ========== ===========================
 
-The ideal sample is yhat(k) = g0*a(k) + g1*a(k-1) + g2*a(k-2) + g3*a(k-3),
-with a = +1 for bit 1 and -1 for bit 0, and the error is e(k) = y(k) -
-yhat(k). The bits a are the checker's reference bits while it is locked and
-the detector's decisions otherwise. Taps are loaded from the committed setup
-at the first gate of every measure or average command and at every gate that
-no such command owns. LMS adaptation runs in a gate whose eq_adapt is set
-while eq_freeze is clear, eq_adapt being the descriptor's field in gates of a
-measure or average and default_eq_adapt in other gates. The adapted taps
-carry over between the gates of one measure or average command. The error of
-a block is formed with the target of its own gate, and its step with that
-gate's eq_adapt, eq_freeze, mu_shift and main_tap, however many gates follow
-it into the filter before it reaches the error stage. A gate that loads the
-taps drops the steps of the gates before it that are still in the error
-stage.
+The ideal sample yhat(k) is g0*a(k) + g1*a(k-1) + g2*a(k-2) + g3*a(k-3)
+clipped to -512 to +511, with a = +1 for bit 1 and -1 for bit 0, and the
+error is e(k) = y(k) - yhat(k). The bits a are the checker's reference bits
+while it is locked and the detector's decisions otherwise. Taps are loaded
+from the committed setup at the first gate of every measure or average
+command and at every gate that no such command owns. LMS adaptation runs in
+a gate whose eq_adapt is set while eq_freeze is clear, eq_adapt being the
+descriptor's field in gates of a measure or average and default_eq_adapt in
+other gates. The adapted taps carry over between the gates of one measure or
+average command. The error of a block is formed with the target of its own
+gate, and its step with that gate's eq_adapt, eq_freeze, mu_shift and
+main_tap, however many gates follow it into the filter before it reaches the
+error stage. A gate that loads the taps drops the steps of the gates before
+it that are still in the error stage.
 
 The detector is a maximum-likelihood sequence detector for the target over
 sliding windows of 128 bits, deciding 64 bits per window. Its output block
 leaves DET_LATENCY cycles after the input block, with the same count and
 flags, in both detector modes.
 
-The PR4 and EPR4 taps are exact for every TARGET_GAIN and reach +/-1,023. A
-level beyond the range that a stage can represent is clipped to that range.
-The detector clips its levels to the sample range, as the Block Viterbi
-Detector document gives, and the ideal samples of the error stage and the
-levels of the timing slicer saturate to the 12-bit range of yhat. With PR4
-or EPR4 above a gain of 511 no equalizer output reaches the slicer threshold
-next to level 0, so the timing loop receives no error and holds its phase
-and step.
+The PR4 and EPR4 taps are exact for every TARGET_GAIN and reach +/-1,023.
+Every stage that uses a level of the target clips it to the range of the
+equalizer output, -512 to +511. The ideal samples yhat of the error stage
+and the levels of the timing slicer are clipped so, and the detector clips its
+levels as the Block Viterbi Detector document gives. A target whose levels lie
+beyond that range is therefore met by a saturated equalizer output, whose
+error is 0, and the timing slicer decides among the clipped levels for every
+TARGET_GAIN. ENERGY and MSE are formed with the clipped yhat.
 
 Noise-Predictive Detection
 --------------------------

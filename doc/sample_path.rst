@@ -310,12 +310,12 @@ Timing Error and Loop Filter
 ----------------------------
 
 The slicer takes the nearest of the sixteen levels +-g0 +-g1 +-g2 +-g3 of the
-gate's target, each saturated to the 12-bit range of yhat (-2,048 to 2,047).
-The levels are sorted by odd-even transposition, two passes a cycle for eight
-cycles after the gate start, and the fifteen mid-points are the thresholds.
-For PR4 or EPR4 with a gain above 511 the thresholds next to level 0 lie
-outside the sample range, so every sample is sliced to 0, the error is zero
-and the loop holds its phase and step. The error of lane k is
+gate's target, each clipped to the range of the equalizer output (-512 to
+511) as the equalizer's ideal samples are. The levels are sorted by odd-even
+transposition, two passes a cycle for eight cycles after the gate start, and
+the fifteen mid-points of the clipped levels are the thresholds. The slicer
+therefore decides among levels that the samples can reach at every
+TARGET_GAIN. The error of lane k is
 y(k-1) yhat(k) - y(k) yhat(k-1), with
 the previous block's last lane for lane 0 and no term for the first lane of a
 gate. The slicer stage negates the lane errors and hands over the two

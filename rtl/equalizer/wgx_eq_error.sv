@@ -37,10 +37,8 @@ module wgx_eq_error
   localparam int PAIR_W = TERM_W + 1;
   localparam int PAIRS = LANES / 2;
 
-  localparam logic signed [YSUM_W-1:0] YHAT_MAX = YSUM_W'((2 ** (YHAT_W - 1)) - 1);
-  localparam logic signed [YSUM_W-1:0] YHAT_MIN = -YSUM_W'(2 ** (YHAT_W - 1));
-  localparam logic signed [ESUM_W-1:0] ERR_MAX = ESUM_W'((2 ** (ERR_W - 1)) - 1);
-  localparam logic signed [ESUM_W-1:0] ERR_MIN = -ESUM_W'(2 ** (ERR_W - 1));
+  localparam logic signed [YSUM_W-1:0] YHAT_MAX = YSUM_W'((2 ** (Y_W - 1)) - 1);
+  localparam logic signed [YSUM_W-1:0] YHAT_MIN = -YSUM_W'(2 ** (Y_W - 1));
 
   typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [TERM_W-1:0] term_t;
@@ -145,6 +143,9 @@ module wgx_eq_error
   yhat_t     [LANES-1:0] s2_yhat_r;
   step_ctx_t             s2_step_r;
 
+  // The sum is clipped to the range of y rather than of yhat_t. A target
+  // whose levels lie beyond that range then meets a saturated equalizer
+  // output with an error of 0.
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       yhat_sum[k] = '0;
@@ -196,14 +197,8 @@ module wgx_eq_error
     for (int k = 0; k < LANES; k++) begin
       err_diff[k] = ESUM_W'(s2_y_r[k]) - ESUM_W'(s2_yhat_r[k]);
       if (s2_hdr_r.valid && COUNT_W'(k) < s2_hdr_r.count) begin
-        err_nxt.yhat[k] = s2_yhat_r[k];
-        if (err_diff[k] > ERR_MAX) begin
-          err_nxt.error[k] = ERR_MAX[ERR_W-1:0];
-        end else if (err_diff[k] < ERR_MIN) begin
-          err_nxt.error[k] = ERR_MIN[ERR_W-1:0];
-        end else begin
-          err_nxt.error[k] = err_diff[k][ERR_W-1:0];
-        end
+        err_nxt.yhat[k]  = s2_yhat_r[k];
+        err_nxt.error[k] = err_diff[k][ERR_W-1:0];
       end
     end
   end
@@ -298,6 +293,11 @@ module wgx_eq_error
   // -------------------------------------------------------------------------
   if (ERR_LATENCY != 3) begin : g_bad_latency
     $error("wgx_eq_error: three stages do not give ERR_LATENCY %0d", ERR_LATENCY);
+  end
+
+  // y and the clipped yhat share one range, so e needs no saturation
+  if (ERR_W < Y_W + 1) begin : g_narrow_error
+    $error("wgx_eq_error: ERR_W %0d cannot hold y - yhat", ERR_W);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk.hdr.valid == i_align.hdr.valid);

@@ -30,8 +30,8 @@ module wgx_timing_ted
   localparam int TALLY_W = LANE_IDX_W;
   localparam int LEVEL_SUM_W = TGT_W + $clog2(TGT_TAPS) + 1;
 
-  localparam logic signed [LEVEL_SUM_W-1:0] LEVEL_MAX = LEVEL_SUM_W'((2 ** (YHAT_W - 1)) - 1);
-  localparam logic signed [LEVEL_SUM_W-1:0] LEVEL_MIN = -LEVEL_SUM_W'(2 ** (YHAT_W - 1));
+  localparam logic signed [LEVEL_SUM_W-1:0] LEVEL_MAX = LEVEL_SUM_W'((2 ** (Y_W - 1)) - 1);
+  localparam logic signed [LEVEL_SUM_W-1:0] LEVEL_MIN = -LEVEL_SUM_W'(2 ** (Y_W - 1));
 
   typedef enum logic [1:0] {
     SORT_IDLE,
@@ -66,7 +66,7 @@ module wgx_timing_ted
   // -------------------------------------------------------------------------
   // Sixteen levels are sorted by odd-even transposition, two passes a cycle,
   // which ends well before the gate's first equalized block arrives. Levels
-  // saturate to the yhat range, as the equalizer's ideal samples do.
+  // are clipped to the range of y, as the equalizer's ideal samples are.
   always_comb begin
     yhat_t                         swap;
     logic signed [LEVEL_SUM_W-1:0] level_sum;

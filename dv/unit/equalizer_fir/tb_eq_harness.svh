@@ -9,6 +9,8 @@
   localparam int MAX_ERRORS  = 10;
   localparam int HIST        = EQ_TAPS - 1;
   localparam int FRAC_W      = 16;
+  localparam int LEVEL_HIGH  = 511;
+  localparam int LEVEL_LOW   = -512;
 
   // Stimulus of one block and everything the model knows about it
   typedef struct {
@@ -92,6 +94,8 @@
   tsamp_t     model_err_x_hist[HIST];
   longint     err_power_sum = 0;
   int         err_power_count = 0;
+  int         yhat_clipped = 0;
+  int         yhat_clipped_met = 0;
 
   // Channel model state, bits as +-1 in the order written
   int         chan_bits[$];
@@ -158,13 +162,21 @@
     return y_t'(saturate(sum >>> 8, Y_W));
   endfunction
 
-  function automatic int ideal(int target[TGT_TAPS], bit window[TGT_TAPS-1+LANES], int k);
+  // Level of the target for bits k to k - 3, before the clip to the range
+  // of the equalizer output
+  function automatic int level_sum(int target[TGT_TAPS], bit window[TGT_TAPS-1+LANES], int k);
     int sum;
     sum = 0;
     for (int j = 0; j < TGT_TAPS; j++) begin
       sum += window[TGT_TAPS-1+k-j] ? target[j] : -target[j];
     end
-    return saturate(sum, YHAT_W);
+    return sum;
+  endfunction
+
+  function automatic int clip_level(int level);
+    if (level > LEVEL_HIGH) return LEVEL_HIGH;
+    if (level < LEVEL_LOW) return LEVEL_LOW;
+    return level;
   endfunction
 
   // Tap i moves by 2^-mu_shift tap units times the sum over the block's lanes
@@ -483,10 +495,16 @@
         e.checked = r.checked;
         e.locked  = r.locked;
         for (int k = 0; k < int'(r.hdr.count); k++) begin
+          int level;
           int yh;
-          yh         = ideal(r.target, window, k);
+          level      = level_sum(r.target, window, k);
+          yh         = clip_level(level);
           e.yhat[k]  = yhat_t'(yh);
           e.error[k] = err_t'(saturate(int'(r.y[k]) - yh, ERR_W));
+          if (level != yh) begin
+            yhat_clipped++;
+            if (int'(r.y[k]) == yh) yhat_clipped_met++;
+          end
         end
         for (int m = 0; m < HIST; m++) begin
           xwin[m] = r.hdr.first ? tsamp_t'(0) : model_err_x_hist[m];

@@ -66,6 +66,12 @@ module tb;
     end
 
     drain();
+
+    // Clipped levels, and among them lanes met by a saturated output
+    $display("clipped yhat lanes %0d, met by a saturated y %0d", yhat_clipped, yhat_clipped_met);
+    if (yhat_clipped == 0 || yhat_clipped_met == 0) begin
+      fail("no clipped yhat lane, or none met by a saturated y");
+    end
     finish();
   end
 

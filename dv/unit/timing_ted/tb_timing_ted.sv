@@ -13,7 +13,8 @@ module tb;
   localparam int GAIN_MAX = 1023;
   localparam int CUSTOM_HALF = 512;
   localparam int Y_MAX = 2 ** (Y_W - 1) - 1;
-  localparam int YHAT_MAX = 2 ** (YHAT_W - 1) - 1;
+  localparam int LEVEL_HIGH = 511;
+  localparam int LEVEL_LOW = -512;
   localparam int MAX_REPORTS = 20;
 
   logic                                clk;
@@ -29,6 +30,9 @@ module tb;
   int                                  errors;
   int                                  checked;
   int                                  nonzero;
+  int                                  clipped_cases;
+  int                                  clipped_nonzero;
+  bit                                  clipped_now;
 
   // Model state
   int                                  level     [  LEVELS];
@@ -64,15 +68,18 @@ module tb;
   // -------------------------------------------------------------------------
   // Model
   // -------------------------------------------------------------------------
-  // Levels +-g0 +-g1 +-g2 +-g3 saturated to the yhat range, sorted
+  // Levels +-g0 +-g1 +-g2 +-g3 clipped to the range of the equalizer
+  // output, sorted
   task automatic set_levels(int taps[TGT_TAPS]);
+    clipped_now = 1'b0;
     for (int s = 0; s < LEVELS; s++) begin
       int sum;
       sum = 0;
       for (int t = 0; t < TGT_TAPS; t++) begin
         sum += s[t] ? taps[t] : -taps[t];
       end
-      level[s] = sum > YHAT_MAX ? YHAT_MAX : (sum < -YHAT_MAX - 1 ? -YHAT_MAX - 1 : sum);
+      if (sum > LEVEL_HIGH || sum < LEVEL_LOW) clipped_now = 1'b1;
+      level[s] = sum > LEVEL_HIGH ? LEVEL_HIGH : (sum < LEVEL_LOW ? LEVEL_LOW : sum);
     end
     for (int i = 1; i < LEVELS; i++) begin
       for (int j = i; j > 0 && level[j-1] > level[j]; j--) begin
@@ -135,6 +142,7 @@ module tb;
           end
           checked++;
           if (got != 0) nonzero++;
+          if (got != 0 && clipped_now) clipped_nonzero++;
           if (got != want) begin
             errors++;
             if (errors <= MAX_REPORTS) begin
@@ -203,6 +211,9 @@ module tb;
     errors  = 0;
     checked = 0;
     nonzero = 0;
+    clipped_cases = 0;
+    clipped_nonzero = 0;
+    clipped_now = 1'b0;
     hold_ok = 1'b0;
     rst_n   = 1'b0;
     start   = 1'b0;
@@ -227,11 +238,14 @@ module tb;
         end
       endcase
       run_case(taps);
+      if (clipped_now) clipped_cases++;
     end
 
     $display("timing_ted: %0d cases, %0d products checked, %0d nonzero, %0d mismatches", CASES,
              checked, nonzero, errors);
-    if (errors == 0 && expected.size() == 0 && checked > 0) begin
+    $display("timing_ted: %0d cases with clipped levels, %0d nonzero products in them",
+             clipped_cases, clipped_nonzero);
+    if (errors == 0 && expected.size() == 0 && checked > 0 && clipped_nonzero > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
