@@ -126,33 +126,40 @@ def frontend(samples, gain, dc=0.0, asym=0):
     return np.clip(np.floor(y * gain / FE_UNITY + 0.5), -512, 511)
 
 
-def fit_gate(samples, bit_times, bits, levels, delay, skip=200, dc=0.0, asym=0):
+def fit_gate(samples, bit_times, bits, levels, delay, skip=200, dc=0.0, asym=0,
+             interpolate=reference.interpolate_farrow):
     """Least-squares taps for one gate of ADC samples, and the SNR they give.
 
-    The SNR follows the instance's arithmetic: front-end output, T-samples
-    and equalizer output are rounded to integers, and e = y - yhat over the
-    data bits from `skip` on. T-samples come from the timing unit's Farrow
-    sub-filters at the true T-instants.
+    interpolate(wave, times) takes the T-samples of the front-end output at
+    bit_times. reference.interpolate_ideal gives a band-limited reference, and
+    the default follows the timing unit's sub-filters. The taps are fitted on
+    those T-samples, and the SNR is the one snr_with gives for them.
     """
     levels = np.asarray(levels, dtype=np.float64)
     desired = reference.ideal_output(bits, levels)
     unity = frontend(samples, FE_UNITY, dc, asym)
-    x = reference.interpolate_farrow(unity, bit_times)
+    x = interpolate(unity, bit_times)
     matrix = causal_matrix(x, delay)[skip:-skip]
     taps, *_ = np.linalg.lstsq(matrix, desired[skip:-skip], rcond=None)
     gain = taps[MAIN_TAP]
     fe_gain = int(round(FE_UNITY * gain))
     codes = [int(np.clip(round(TAP_UNITY * t / gain), TAP_MIN, TAP_MAX)) for t in taps]
     return fe_gain, codes, snr_with(samples, bit_times, bits, levels, delay, fe_gain, codes,
-                                    skip, dc, asym)
+                                    skip, dc, asym, interpolate)
 
 
 def snr_with(samples, bit_times, bits, levels, delay, fe_gain, codes, skip=200, dc=0.0,
-             asym=0):
-    """SNR of a gate equalized with the given gain and taps, in the instance's arithmetic."""
+             asym=0, interpolate=reference.interpolate_farrow):
+    """SNR of a gate equalized with the given gain and taps.
+
+    The front-end output, the T-samples and the equalizer output are rounded
+    to integers and saturated to the ranges of the instance's words, and the
+    T-samples are interpolate's. ENERGY sums yhat^2 and MSE sums
+    e^2 = (y - yhat)^2 over the data bits from skip to the eighth last.
+    """
     desired = reference.ideal_output(bits, np.asarray(levels, dtype=np.float64))
     fe = frontend(samples, fe_gain, dc, asym)
-    t_samples = np.clip(np.rint(reference.interpolate_farrow(fe, bit_times)), -512, 511)
+    t_samples = np.clip(np.rint(interpolate(fe, bit_times)), -512, 511)
     y = np.clip(np.rint(causal_matrix(t_samples, delay) @ (np.asarray(codes) / TAP_UNITY)),
                 -512, 511)
     error = (y - desired)[skip:-8]

@@ -229,7 +229,7 @@ def gate_with_decisions(bench, info, decided):
 
 
 def noise_for_gate_snr(config, levels, delay, snr_target_db, bits=16000, iterations=14):
-    """ADC noise rms at which calibrate.fit_gate reports snr_target_db."""
+    """ADC noise rms at which calibrate.fit_gate reports snr_target_db on ideal T-samples."""
     base = replace(config, noise_rms=0.0, seed=config.seed + 50)
     track = channel.Track(base)
     info = track.gate("prbs15", samples=bits)
@@ -241,8 +241,8 @@ def noise_for_gate_snr(config, levels, delay, snr_target_db, bits=16000, iterati
 
     def measure(noise):
         samples = channel.distort(base, clean, unit, noise_rms=noise)
-        return calibrate.fit_gate(samples, times, track.bits()[span],
-                                  levels, delay)[2]
+        return calibrate.fit_gate(samples, times, track.bits()[span], levels, delay,
+                                  interpolate=reference.interpolate_ideal)[2]
 
     low, high = 0.0, config.amplitude / 2.0
     for _ in range(iterations):
@@ -257,11 +257,15 @@ def noise_for_gate_snr(config, levels, delay, snr_target_db, bits=16000, iterati
 def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0), signal_band=0.0):
     """SNR from the record's ENERGY and MSE against the model's, 12 to 30 dB.
 
-    The model interpolates at the true T-instants with the timing unit's
-    sub-filters in floating point, so the instance's timing and fixed-point
-    losses show as a lower SNR. Noise is band-limited so that it passes the
-    sub-filters unchanged, taps are fixed at the model's least-squares values
-    for each gate, and the gain loop is off.
+    The model takes band-limited T-samples of the same ADC samples at the
+    target's sampling instants, so the instance's interpolator, timing and
+    fixed-point arithmetic all show as a difference from its SNR. Each gate's
+    taps are fitted by least squares on those T-samples and programmed with
+    the gain loop and adaptation off, and the model forms ENERGY and MSE with
+    the same taps. Noise is low-passed to 0.3 cycles per sample. The readback
+    is not, but for a signal_band, so its aliased part near the Nyquist
+    frequency stays in the model's T-samples, where the instance's
+    interpolator attenuates it.
     """
     bench = Bench(rate=rate, pw50=pw50, amplitude=80.0, noise_rms=0.3, seed=seed)
     bench.config.noise_band = 0.3
@@ -278,7 +282,8 @@ def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0), s
     for info in infos:
         span = slice(info.data_bit, info.data_end_bit)
         fits.append(calibrate.fit_gate(stimulus.samples, bench.sample_times(info)[span],
-                                       bench.track.bits()[span], levels, delay))
+                                       bench.track.bits()[span], levels, delay,
+                                       interpolate=reference.interpolate_ideal))
 
     def gate_setup(fe_gain, codes):
         values = {"FE_GAIN": fe_gain, "FE_AGC": 0x00C80800}
@@ -313,11 +318,12 @@ def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0), s
 
 # SNR sweeps at rate, PW50/T and seed
 #
-# At 3.6 Gb/s and PW50/T 1.5 the readback aliases so much that the noise-free
-# floor is about 23.7 dB, so the second gate of snr_sweep_pw15_high runs nearly
-# without noise at that floor rather than at 30 dB. snr_sweep_pw15_ctf adds a
-# zero-phase low-pass at 0.45 cycles per sample ahead of the ADC, standing for
-# the channel's continuous-time filter, which lifts that floor above 30 dB.
+# On PW50/T 1.5 the readback aliases so much that the noise-free floor of the
+# model is about 26.4 dB at 2.7 Gb/s and 23.7 dB at 3.6 Gb/s, so the second
+# gate of snr_sweep_pw15_mid and snr_sweep_pw15_high runs nearly without noise
+# at that floor rather than at 30 dB. snr_sweep_pw15_ctf adds a zero-phase
+# low-pass at 0.45 cycles per sample ahead of the ADC, standing for the
+# channel's continuous-time filter, which lifts that floor above 30 dB.
 ENDS_DB = (12.0, 30.0)
 test_table(snr_case, {
     "snr_sweep":           (1.92, 2.0,  4),
@@ -333,6 +339,7 @@ test_table(snr_case, {
     "snr_sweep_pw30_low":  (1.92, 3.0, 24, ENDS_DB),
     "snr_sweep_pw30_mid":  (2.7,  3.0, 25, ENDS_DB),
     "snr_sweep_pw30_high": (3.6,  3.0, 26, ENDS_DB),
+    "snr_sweep_pw30_3000": (3.0,  3.0, 28, ENDS_DB),
 })
 
 

@@ -62,9 +62,10 @@ def interpolate_farrow(wave, times):
     """Cubic Farrow interpolation with the timing unit's sub-filters, in floating point.
 
     The sample at b + mu is ((v_3 mu + v_2) mu + v_1) mu + v_0, with
-    v_j = sum h_j[m] x[b + first + m]. The taps roll off near the ADC Nyquist
-    frequency, where an unfiltered channel aliases, so this path and not the
-    band-limited one gives the SNR floor the instance reaches.
+    v_j = sum h_j[m] x[b + first + m]. The taps roll off towards the ADC
+    Nyquist frequency (about -11 dB of error on a tone at 0.45 cycles per
+    sample), so a model that uses them follows the instance's interpolator
+    rather than an ideal one.
     """
     coef, first = farrow_taps()
     times = np.asarray(times, dtype=np.float64)
@@ -74,6 +75,60 @@ def interpolate_farrow(wave, times):
     window = np.asarray(wave, dtype=np.float64)[index]
     v = window @ coef.T
     return ((v[:, 3] * mu + v[:, 2]) * mu + v[:, 1]) * mu + v[:, 0]
+
+
+def fast_length(count):
+    """Smallest length from count up with no prime factor above 5."""
+    length = count
+    while True:
+        rest = length
+        for prime in (2, 3, 5):
+            while rest % prime == 0:
+                rest //= prime
+        if rest == 1:
+            return length
+        length += 1
+
+
+def interpolate_ideal(wave, times, factor=64, margin=4096):
+    """Band-limited interpolation of the samples, flat up to the Nyquist frequency.
+
+    The samples around the instants are upsampled by factor with a zero-padded
+    FFT and the instants are read off the fine grid by cubic Lagrange
+    interpolation. The piece is mirrored before the FFT so that its periodic
+    extension has no step at the ends, and it reaches margin samples past the
+    first and last instant so that the ends do not show. At instants margin
+    samples or more inside the record, the error on a tone at 0.45 cycles per
+    sample is below -120 dB.
+    """
+    wave = np.asarray(wave, dtype=np.float64)
+    times = np.asarray(times, dtype=np.float64)
+    if len(times) == 0:
+        return np.zeros(0)
+
+    # Piece of a length the FFT handles fast
+    first = max(int(np.floor(times.min())) - margin, 0)
+    last = min(int(np.ceil(times.max())) + margin + 1, len(wave))
+    length = min(fast_length(last - first), len(wave))
+    first = max(min(first, len(wave) - length), 0)
+    piece = wave[first:first + length]
+
+    # Fine grid
+    mirrored = np.concatenate([piece, piece[::-1]])
+    spectrum = np.fft.rfft(mirrored)
+    spectrum[length] *= 0.5
+    fine = np.fft.irfft(spectrum, n=factor * len(mirrored)) * factor
+
+    # Cubic Lagrange between fine points
+    position = (times - first) * factor
+    base = np.floor(position).astype(np.int64)
+    d = position - base
+    weights = np.stack([-d * (d - 1.0) * (d - 2.0) / 6.0,
+                        (d + 1.0) * (d - 1.0) * (d - 2.0) / 2.0,
+                        -(d + 1.0) * d * (d - 2.0) / 2.0,
+                        (d + 1.0) * d * (d - 1.0) / 6.0], axis=1)
+    index = (base[:, None] + np.arange(-1, 3)[None, :]) % len(fine)
+    return np.sum(fine[index] * weights, axis=1)
 
 
 def t_samples(wave, times):

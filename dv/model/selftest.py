@@ -184,6 +184,18 @@ def farrow_interpolation():
 
 
 @check
+def ideal_interpolation():
+    grid = np.arange(20000)
+    times = 6000.0 + np.arange(8000) * 0.9371
+    tone = np.cos(2 * np.pi * 0.45 * grid + 0.3)
+    wanted = np.cos(2 * np.pi * 0.45 * times + 0.3)
+    error = reference.interpolate_ideal(tone, times) - wanted
+    assert 10 * np.log10(np.mean(error ** 2) / np.mean(wanted ** 2)) < -120.0
+    assert np.allclose(reference.interpolate_ideal(tone, grid[6000:14000].astype(float)),
+                       tone[6000:14000], atol=1e-9)
+
+
+@check
 def filtered_pulse_keeps_wide_pulses():
     shape = channel.filtered_pulse(8.0, 0.45, 120)
     t = np.linspace(-20.0, 20.0, 81)
