@@ -72,11 +72,7 @@ if [[ ! -s $netlist ]]; then
 fi
 sources=build/synth/$top/sources.txt
 [[ -s $sources ]] || fail "no source list $sources"
-if [[ $top == wgx_dsa ]]; then
-  sdc=$SYNTH_SDC
-else
-  sdc=build/synth/$top/unit.sdc
-fi
+sdc=$SYNTH_SDC
 [[ -f $sdc ]] || fail "no constraints $sdc"
 
 # Stages of an earlier run are kept while they belong to the same netlist.
