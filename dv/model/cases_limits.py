@@ -363,9 +363,14 @@ def abort_refused(build_dir):
 # 1.92 Gb/s and the model no longer decides every bit as written.
 CLIPPED_AIM = 0.6
 
+# The MM error grows with the product of slicer level and sample, and at the
+# clipped levels it is about eight times that of EPR4 at the reset gain, so
+# the loop gains are lowered by 2^-3 to keep the loop's designed bandwidth.
+LOOP_SHIFT = 3
 
-def clipped_levels(target, setup):
-    """Target whose smallest nonzero level reaches CLIPPED_AIM of the detector's clipped level.
+
+def clipped_levels(target, setup, aim=CLIPPED_AIM):
+    """Target whose smallest nonzero level reaches `aim` of the detector's clipped level.
 
     The detector rounds every level to a step of 8 and clips it to 63
     steps. Where the gain takes a level beyond that, every nonzero level is
@@ -378,25 +383,46 @@ def clipped_levels(target, setup):
     raw = np.abs(sum(g * (2 * ((index >> (3 - j)) & 1) - 1) for j, g in enumerate(levels)))
     if (int(raw.max()) + 4) >> 3 <= npml.Y_LIMIT:
         return tuple(levels)
-    scale = CLIPPED_AIM * 8 * npml.Y_LIMIT / int(raw[raw > 0].min())
+    scale = aim * 8 * npml.Y_LIMIT / int(raw[raw > 0].min())
     return tuple(int(round(g * min(scale, 1.0))) for g in levels)
 
 
-def target_gain_case(build_dir, target, gain, rate, pattern="prbs9"):
+def clipped_error(bench, info, y, gate):
+    """e(k) against yhat(k) clipped to the equalizer output range."""
+    yhat = y - model_error(bench, info, y, gate)
+    return y - np.clip(yhat, checker.YHAT_MIN, checker.YHAT_MAX)
+
+
+def lowered_loop_gains(shift):
+    """TR_GAIN at its reset value with each of the four gains lowered by 2^-shift."""
+    value = scr.SETUP_RESET["TR_GAIN"]
+    for field in range(4):
+        value += shift << (8 * field)
+    return value
+
+
+def target_gain_case(build_dir, target, gain, rate, freq_offset=0.0, pw50=None, aim=CLIPPED_AIM,
+                     data_bits=2500, pattern="prbs9"):
     """A measure with TARGET_GAIN beyond the sample range, taps fixed at the clipped levels.
 
     The detector takes levels clipped to the sample range, and the error
-    stage forms yhat from the full gain, saturated to 12 bits. The model
-    confirms that its bit-exact detector decides every bit of the gate as
-    written, and the counters follow, with ENERGY from the saturated yhat
-    and MSE within a quarter of the model's sum.
+    stage and the timing slicer clip the levels of the full gain to the
+    equalizer output range. The model confirms that its bit-exact detector
+    decides every bit of the gate as written, and the counters follow, with
+    ENERGY from the clipped yhat and MSE within a quarter of the model's
+    sum. With a frequency offset the zero-phase start leaves a residual
+    step error that only the loop takes out, and the gate is long enough
+    for a loop without error to slip or lose lock in it.
     """
     setup = checker.Setup(custom_target=(96, 32, -96, -32), target_gain=gain)
-    bench = Bench(rate=rate, pw50=2.0 if rate < 2.5 else 2.5, target=target, setup=setup)
-    aimed = clipped_levels(target, setup)
+    if pw50 is None:
+        pw50 = 2.0 if rate < 2.5 else 2.5
+    bench = Bench(rate=rate, pw50=pw50, target=target, setup=setup, freq_offset=freq_offset)
+    aimed = clipped_levels(target, setup, aim)
     bench._calibration[target] = calibrate.calibrate(bench.config, aimed)
     s = bench.script
-    info = bench.gate(pattern, samples=2500 + 256 + 48 + channel.SYNC_BITS, gap_cycles=1500)
+    info = bench.gate(pattern, samples=data_bits + 256 + 48 + channel.SYNC_BITS,
+                      gap_cycles=1500)
     stimulus, _ = channel.build_stimulus(bench.track)
     bench.stimulus_override = stimulus
     gate = data.gate_bits(bench, info, pattern)
@@ -409,12 +435,12 @@ def target_gain_case(build_dir, target, gain, rate, pattern="prbs9"):
     wrong = int(np.sum(decided[judged] != gate.detected[judged]))
     if wrong:
         raise RuntimeError(f"the model decides {wrong} bits otherwise at gain {gain}")
-    e = np.clip(model_error(bench, info, y, gate), -2048, 2047)
+    e = clipped_error(bench, info, y, gate)
     checked = np.nonzero(gate.checked)[0][:bits]
     mse = int(np.sum(e[checked] ** 2))
 
     s.timeout(info.fall_cycle + 100000)
-    bench.start()
+    bench.start(extra={"TR_GAIN": lowered_loop_gains(LOOP_SHIFT)})
     bench.push_measure(pattern, target, bits, cookie=0x7C0, adapt=False)
     s.play()
     s.ring(1, info.fall_cycle + RECORD_TIMEOUT)
@@ -428,6 +454,17 @@ def target_gain_case(build_dir, target, gain, rate, pattern="prbs9"):
 test_table(target_gain_case, {
     "target_gain_high": ("pr4", 593, 1.92),
     "target_gain_epr4": ("epr4", 700, 1.92),
+})
+
+# Readback 0.2 % off the nominal rate over a long gate. PR4 at 3.6 Gb/s runs
+# on PW50/T = 2.0 with the taps at the full clipped level, because at that
+# density a level well below the detector's leaves too little margin.
+TRACK_BITS = 40000
+test_table(target_gain_case, {
+    "target_gain_track_pr4_high_fast":  ("pr4",  593, 3.6,   0.002, 2.0, 1.0,         TRACK_BITS),
+    "target_gain_track_pr4_low_fast":   ("pr4",  593, 1.92,  0.002, 2.0, CLIPPED_AIM, TRACK_BITS),
+    "target_gain_track_epr4_high_fast": ("epr4", 700, 3.6,   0.002, 2.5, CLIPPED_AIM, TRACK_BITS),
+    "target_gain_track_epr4_low_slow":  ("epr4", 700, 1.92, -0.002, 2.0, CLIPPED_AIM, TRACK_BITS),
 })
 
 

@@ -16,8 +16,8 @@ COUNTERS = len(COUNTER_NAMES)
 COUNTER = {name: i for i, name in enumerate(COUNTER_NAMES)}
 COUNTER_MAX = (1 << 48) - 1
 SLIP_RANGE = 8
-YHAT_MIN = -2048
-YHAT_MAX = 2047
+YHAT_MIN = -512
+YHAT_MAX = 511
 EVENT_CLASSES = 16
 
 PATTERN_CODE = {"prbs7": 0, "prbs9": 1, "prbs11": 2, "prbs15": 3,
