@@ -164,7 +164,12 @@ target_gain_high,            Measures at 1.92 Gb/s on PR4 with TARGET_GAIN 593 a
 target_gain_epr4             700, beyond the sample range, with fixed taps aimed at the
                              detector's clipped levels, which the model's bit-exact detector
                              decides as written: counters exact, ENERGY from the clipped yhat
-                             and MSE within 25 % of the model's sum
+                             and MSE within 25 % of the model's sum, with every loop gain
+                             lowered by 2^-3
+target_gain_track_*          The same at 1.92 and 3.6 Gb/s on gates of 40,000 data bits with
+                             the readback 0.2 % off the rate, so that a timing loop without an
+                             error slips or loses lock: no error, slip or lock loss, BITS,
+                             CHECKED and ENERGY exact
 measure_back_to_back         Measures with different targets and patterns on gates 64 cycles
                              apart
 measure_frontend             DC offset, asymmetry and gain loop in the readback
@@ -196,7 +201,9 @@ prbs23_long                  One unbounded measure gate over a whole PRBS-23 per
 slip_user                    User pattern relock after a burst and a one-bit slip
 erased_region                Erased region in a gate
 reset_traffic                Reset in mid-traffic and accesses in the first cycle after it
-snr_sweep                    SNR from the energy and MSE sums from 12 to 30 dB
+snr_sweep                    SNR from the energy and MSE sums from 12 to 30 dB at 1.92 Gb/s
+                             against the model's band-limited T-samples of the same ADC
+                             samples, equalized with the taps the instance runs with
 ber_short, ber_long          BER against the floating-point model on EPR4
 measure_custom_edge,         Custom target at its limits, random measures, records waiting
 measure_random,              for ring space during a measure and an abort, sync window
@@ -242,21 +249,21 @@ gap_limit                    A stream of 14 gates of 20 to 159 cycles at 3.6 Gb/
                              the preamble judged by their count and trailer
 lock_fail_sync_gap           A gate without a mark inside a run of gates without lock
 slip_unresolved              FLAGS bit 2 after a slip beyond 8 bits, clear after a small one
-snr_sweep_mid,               SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s against the model's
-snr_sweep_high               floating-point path through the timing unit's sub-filters
+snr_sweep_mid,               SNR from 12 to 30 dB at 2.7 and 3.6 Gb/s, as snr_sweep
+snr_sweep_high
 snr_sweep_3000               SNR from 12 to 30 dB at 3.0 Gb/s and PW50/T 2.5, where the
                              interpolation error is near its largest
 snr_sweep_3300               SNR from 12 to 30 dB at 3.3 Gb/s and PW50/T 2.5
 snr_sweep_pw20               SNR from 12 to 30 dB at 2.7 Gb/s and PW50/T 2.0, with more
                              readback power near the ADC Nyquist frequency
 snr_sweep_pw15_low,          SNR at 12 and 30 dB on PW50/T 1.5 and 3.0 channels at 1.92,
-snr_sweep_pw15_mid,          2.7 and 3.6 Gb/s. At 3.6 Gb/s and PW50/T 1.5 the channel's own
-snr_sweep_pw15_high,         floor is 23.7 dB, and the second gate is taken there
-snr_sweep_pw15_ctf,          (snr_sweep_pw15_high) or on readback through a low-pass at
-                             0.45 cycles per sample ahead of the ADC (snr_sweep_pw15_ctf)
-snr_sweep_pw30_low,
-snr_sweep_pw30_mid,
-snr_sweep_pw30_high
+snr_sweep_pw15_mid,          2.7, 3.0 and 3.6 Gb/s. On PW50/T 1.5 the model's floor is
+snr_sweep_pw15_high,         26.4 dB at 2.7 Gb/s and 23.7 dB at 3.6 Gb/s, and the second gate
+snr_sweep_pw15_ctf,          is taken there (snr_sweep_pw15_mid, snr_sweep_pw15_high) or on
+snr_sweep_pw30_low,          readback through a low-pass at 0.45 cycles per sample ahead of
+snr_sweep_pw30_mid,          the ADC (snr_sweep_pw15_ctf)
+snr_sweep_pw30_high,
+snr_sweep_pw30_3000
 pw50_low_15 to               PW50/T at densities 1.5 to 3.0, 30 dB, 64 periods of PRBS9, four
 pw50_high_30,                phases, at 1.92 and 3.6 Gb/s, and with the peak T/8 off the grid
 pw50_off_grid
