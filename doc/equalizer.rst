@@ -103,7 +103,7 @@ custom taps are the 10-bit register values sign-extended. The ideal sample is
 clipped to the range of y, as the Instance Interface (Equalizer and Detector)
 requires of every stage that uses a level of the target. A level beyond that
 range is therefore met by a saturated equalizer output with an error of 0.
-The saturation of e to 12 bits is kept but cannot be reached. The yhat and e
+Because y and yhat share that range, e needs no saturation. The yhat and e
 lanes at or past count read zero. The header, checked and locked of o_err are
 those of i_chk.
 
