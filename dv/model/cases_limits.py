@@ -387,12 +387,6 @@ def clipped_levels(target, setup, aim=CLIPPED_AIM):
     return tuple(int(round(g * min(scale, 1.0))) for g in levels)
 
 
-def clipped_error(bench, info, y, gate):
-    """e(k) against yhat(k) clipped to the equalizer output range."""
-    yhat = y - model_error(bench, info, y, gate)
-    return y - np.clip(yhat, checker.YHAT_MIN, checker.YHAT_MAX)
-
-
 def lowered_loop_gains(shift):
     """TR_GAIN at its reset value with each of the four gains lowered by 2^-shift."""
     value = scr.SETUP_RESET["TR_GAIN"]
@@ -435,7 +429,7 @@ def target_gain_case(build_dir, target, gain, rate, freq_offset=0.0, pw50=None, 
     wrong = int(np.sum(decided[judged] != gate.detected[judged]))
     if wrong:
         raise RuntimeError(f"the model decides {wrong} bits otherwise at gain {gain}")
-    e = clipped_error(bench, info, y, gate)
+    e = model_error(bench, info, y, gate)
     checked = np.nonzero(gate.checked)[0][:bits]
     mse = int(np.sum(e[checked] ** 2))
 

@@ -61,6 +61,8 @@ def model_y(bench, stimulus, info):
 def model_error(bench, info, y, gate=None):
     """e(k) = y(k) - yhat(k), yhat from the checker's reference where it checks.
 
+    yhat is clipped to the equalizer output range, as the error stage clips it.
+
     Elsewhere the decisions, which the model takes as the written bits,
     stand in. A flipped bit therefore gives a large e(k), as it does in
     the instance.
@@ -74,6 +76,7 @@ def model_error(bench, info, y, gate=None):
     yhat = np.zeros(count)
     for i, level in enumerate(levels):
         yhat[i:] += level * nrz[:count - i]
+    yhat = np.clip(yhat, checker.YHAT_MIN, checker.YHAT_MAX)
     return (y - yhat).astype(np.int64)
 
 

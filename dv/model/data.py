@@ -374,6 +374,7 @@ def path_samples(bench, stimulus, info, fe_gain, taps, phase_bits=0.0, offset_bi
     yhat = np.zeros(count)
     for i, level in enumerate(levels):
         yhat[i:] += level * nrz[:count - i]
+    yhat = np.clip(yhat, checker.YHAT_MIN, checker.YHAT_MAX)
     offs = None
     if offset_bits:
         offs_times = t_instants(bench, info, phase_bits + offset_bits)
