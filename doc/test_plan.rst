@@ -264,6 +264,13 @@ snr_sweep_pw30_low,          readback through a low-pass at 0.45 cycles per samp
 snr_sweep_pw30_mid,          the ADC (snr_sweep_pw15_ctf)
 snr_sweep_pw30_high,
 snr_sweep_pw30_3000
+snr_white_1920_pw20 to       SNR at 12, 18, 24 and 30 dB on white ADC noise, at 1.92, 2.7, 3.0,
+snr_white_3600_pw30          3.3 and 3.6 Gb/s on PW50/T 2.0, 2.5 and 3.0, each measure over two
+                             gates of 30,000 PRBS15 data bits with fixed taps fitted to the
+                             noise-free channel. The noise is set so that the model, which
+                             applies the programmed gain and taps in floating point to
+                             band-limited T-samples, reads the target. Where the noise-free
+                             channel reads below 30 dB, that measure runs without noise
 pw50_low_15 to               PW50/T at densities 1.5 to 3.0, 30 dB, 64 periods of PRBS9, four
 pw50_high_30,                phases, at 1.92 and 3.6 Gb/s, and with the peak T/8 off the grid
 pw50_off_grid

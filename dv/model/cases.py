@@ -1039,3 +1039,4 @@ import cases_ctx  # noqa: E402,F401
 import cases_close  # noqa: E402,F401
 import cases_review  # noqa: E402,F401
 import cases_limits  # noqa: E402,F401
+import cases_snr_white  # noqa: E402,F401

@@ -1,0 +1,201 @@
+# ---------------------------------------------------------------------------
+# cases_snr_white.py  SNR on white ADC noise against the floating-point model
+# ---------------------------------------------------------------------------
+
+import numpy as np
+
+import calibrate
+import channel
+import checker
+import reference
+from bench import Bench, DRAIN_CYCLES, RECORD_TIMEOUT
+from cases import expect_abort, finish, test_table
+from cases_path import path_registers
+
+PATTERN = "prbs15"
+PATTERN_ORDER = 15
+TARGET = "epr4"
+AMPLITUDE = 50.0
+PREAMBLE = 320
+DATA_BITS = 30000
+GATE_SAMPLES = PREAMBLE + channel.SYNC_BITS + DATA_BITS
+GATE_GAP = 400
+MEASURE_GAP = 1500
+WINDOW_MARGIN = 6000
+BISECTIONS = 14
+TOLERANCE_DB = 0.3
+TARGETS_DB = (12.0, 18.0, 24.0, 30.0)
+
+
+# ---------------------------------------------------------------------------
+# Model
+# ---------------------------------------------------------------------------
+
+def model_sums(bench, samples, info, fe_gain, codes, rounded=False, offset=0):
+    """Sums of yhat^2 and e^2 over the bits that the checker counts on clean data.
+
+    samples start at ADC sample offset of the record. Without rounding the
+    front-end gain and the taps are applied in floating point to band-limited
+    T-samples. With rounding the front-end output, the T-samples and y are
+    rounded and saturated as calibrate.snr_with does.
+    """
+    first, end = info.first_sample_bit, info.last_sample_bit + 1
+    times = bench.sample_times(info)[first:end] - offset
+    levels = np.asarray(checker.target_levels(info.target, bench.setup), dtype=np.float64)
+    desired = reference.ideal_output(bench.track.bits()[first:end], levels)
+    taps = np.asarray(codes, dtype=np.float64) / calibrate.TAP_UNITY
+    delay = bench.delay(info.target)
+
+    if rounded:
+        front = calibrate.frontend(samples, fe_gain)
+        x = np.clip(np.rint(reference.interpolate_ideal(front, times)), -512, 511)
+        y = np.clip(np.rint(calibrate.causal_matrix(x, delay) @ taps), -512, 511)
+    else:
+        front = calibrate.FE_SCALE * fe_gain / calibrate.FE_UNITY * samples.astype(np.float64)
+        y = calibrate.causal_matrix(reference.interpolate_ideal(front, times), delay) @ taps
+
+    # First checked bit on clean data, last decided bit
+    low = info.data_bit - first + PATTERN_ORDER + bench.setup.verify_len
+    high = end - first - calibrate.MAIN_TAP
+    error = (y - desired)[low:high]
+    return float(np.sum(desired[low:high] ** 2)), float(np.sum(error ** 2))
+
+
+def model_snr(bench, samples, infos, fe_gain, codes, rounded=False, offset=0):
+    """SNR in dB of the model over the gates of one measure, with its sums."""
+    sums = [model_sums(bench, samples, info, fe_gain, codes, rounded, offset) for info in infos]
+    energy = sum(e for e, _ in sums)
+    mse = sum(m for _, m in sums)
+    return 10.0 * np.log10(energy / mse), energy, mse
+
+
+def noise_for_model_snr(bench, infos, clean, unit, fe_gain, codes, snr_target_db):
+    """ADC noise rms at which the floating-point model reads snr_target_db on these gates.
+
+    The noise is laid on a window of the record around the gates as
+    channel.build_stimulus lays it, so the model sees the samples the test
+    plays. Where the noise-free samples read below the target, the measure
+    runs without noise.
+    """
+    low = max(0, infos[0].rise_cycle * channel.LANES - WINDOW_MARGIN)
+    high = min(len(clean), infos[-1].fall_cycle * channel.LANES + WINDOW_MARGIN)
+
+    def measure(noise):
+        rms = np.full(high - low, float(bench.config.noise_rms))
+        for info in infos:
+            start = max(0, (info.rise_cycle - 32) * channel.LANES) - low
+            rms[max(start, 0):(info.fall_cycle + 32) * channel.LANES - low] = noise
+        samples = channel.distort(bench.config, clean[low:high], unit[low:high], noise_rms=rms)
+        return model_snr(bench, samples, infos, fe_gain, codes, offset=low)[0]
+
+    if measure(0.0) <= snr_target_db:
+        return 0.0
+    lower, upper = 0.0, bench.config.amplitude / 2.0
+    for _ in range(BISECTIONS):
+        middle = 0.5 * (lower + upper)
+        if measure(middle) > snr_target_db:
+            lower = middle
+        else:
+            upper = middle
+    return 0.5 * (lower + upper)
+
+
+# ---------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------
+
+def measure_ranges(bits):
+    ranges = {name: (0, (1 << 48) - 1) for name in checker.COUNTER_NAMES}
+    ranges.update(BITS=(bits, bits), GATES=(2, 2), SYNC_MISS=(0, 0),
+                  CHECKED=(bits - 4000, bits), ERRORS=(0, bits // 20), SLIPS=(0, 0),
+                  SLIP_NET=(0, 0))
+    return ranges
+
+
+def snr_white_case(build_dir, rate, pw50, seed, targets_db=TARGETS_DB):
+    """SNR from the record's ENERGY and MSE on white ADC noise, 12 to 30 dB.
+
+    Each measure covers two gates of 30,000 PRBS15 data bits. The taps are
+    the least-squares fit on band-limited T-samples of a noise-free copy of
+    the first gate, programmed with the gain loop and adaptation off. The
+    noise of each measure is set so that the floating-point model reads the
+    target SNR, and the instance must read within 0.3 dB of that model.
+    """
+    bench = Bench(rate=rate, pw50=pw50, amplitude=AMPLITUDE, noise_rms=0.0, seed=seed)
+    s = bench.script
+    levels = checker.target_levels(TARGET, bench.setup)
+    delay = bench.delay(TARGET)
+    pairs = []
+    for _ in targets_db:
+        first = bench.gate(PATTERN, samples=GATE_SAMPLES, preamble=PREAMBLE, gap_cycles=GATE_GAP)
+        second = bench.gate(PATTERN, samples=GATE_SAMPLES, preamble=PREAMBLE,
+                            gap_cycles=MEASURE_GAP)
+        pairs.append((first, second))
+
+    # Taps of the noise-free copy
+    quiet, clean = channel.build_stimulus(bench.track)
+    fitted = pairs[0][0]
+    span = slice(fitted.data_bit, fitted.data_end_bit)
+    fe_gain, codes, quiet_snr = calibrate.fit_gate(
+        quiet.samples, bench.sample_times(fitted)[span], bench.track.bits()[span], levels, delay,
+        interpolate=reference.interpolate_ideal)
+    floor_db = model_snr(bench, quiet.samples, pairs[0], fe_gain, codes)[0]
+
+    # Noise of each measure
+    unit = channel.unit_noise(bench.config, len(clean))
+    noises = []
+    for pair, target_db in zip(pairs, targets_db):
+        noise = noise_for_model_snr(bench, pair, clean, unit, fe_gain, codes, target_db)
+        for info in pair:
+            info.noise_rms = noise
+        noises.append(noise)
+    stimulus, _ = channel.build_stimulus(bench.track)
+    bench.stimulus_override = stimulus
+
+    bench.notes.update(fe_gain=fe_gain, taps=codes, fit_snr=f"{quiet_snr:.3f}",
+                       floor=f"{floor_db:.3f}")
+    s.timeout(pairs[-1][1].fall_cycle + 100000)
+    bench.start(extra=path_registers(fe_gain, codes))
+    s.play()
+    for k, (pair, target_db, noise) in enumerate(zip(pairs, targets_db, noises)):
+        float_db, energy, mse = model_snr(bench, stimulus.samples, pair, fe_gain, codes)
+        rounded_db = model_snr(bench, stimulus.samples, pair, fe_gain, codes, rounded=True)[0]
+        clean_model = bench.measure_model(PATTERN, TARGET, 0, list(pair))
+        bits = clean_model.counter("BITS")
+
+        bench.push_measure(PATTERN, TARGET, 0, cookie=0xC00 + k, adapt=False)
+        s.wait_line(pair[1].fall_cycle + DRAIN_CYCLES)
+        bench.push_abort(0xC80 + k)
+        s.ring(2 * k + 2, RECORD_TIMEOUT)
+        number = bench.expect_measure(clean_model, 0xC00 + k, "ABORTED",
+                                      ranges=measure_ranges(bits))
+        expect_abort(bench, 0xC80 + k)
+        s.print(f"measure {k} target {target_db:.0f} dB noise {noise:.4f} model "
+                f"{float_db:.3f} dB rounded model {rounded_db:.3f} dB")
+        s.show(number, checker.COUNTER["ENERGY"], int(round(energy)))
+        s.show(number, checker.COUNTER["MSE"], int(round(mse)))
+        s.snr(number, float_db, TOLERANCE_DB)
+        bench.notes[f"snr_{target_db:.0f}"] = (f"noise {noise:.4f} model {float_db:.3f} dB "
+                                               f"rounded {rounded_db:.3f} dB")
+    s.wait_play()
+    return finish(bench, build_dir)
+
+
+# One test per rate and PW50/T, seeds fixed per row
+test_table(snr_white_case, {
+    "snr_white_1920_pw20": (1.92, 2.0, 61),
+    "snr_white_1920_pw25": (1.92, 2.5, 62),
+    "snr_white_1920_pw30": (1.92, 3.0, 63),
+    "snr_white_2700_pw20": (2.7,  2.0, 64),
+    "snr_white_2700_pw25": (2.7,  2.5, 65),
+    "snr_white_2700_pw30": (2.7,  3.0, 66),
+    "snr_white_3000_pw20": (3.0,  2.0, 67),
+    "snr_white_3000_pw25": (3.0,  2.5, 68),
+    "snr_white_3000_pw30": (3.0,  3.0, 69),
+    "snr_white_3300_pw20": (3.3,  2.0, 70),
+    "snr_white_3300_pw25": (3.3,  2.5, 71),
+    "snr_white_3300_pw30": (3.3,  3.0, 72),
+    "snr_white_3600_pw20": (3.6,  2.0, 73),
+    "snr_white_3600_pw25": (3.6,  2.5, 74),
+    "snr_white_3600_pw30": (3.6,  3.0, 75),
+})
