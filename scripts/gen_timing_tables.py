@@ -42,6 +42,7 @@ MU_POINTS = 64
 # the readback bands, in cycles per sample, that its error is split into
 STUDY_SHAPES = ((12, 4, 1), (12, 4, 2), (12, 7, 1), (16, 4, 1), (24, 4, 1), (48, 4, 1))
 STUDY_BANDS = ((0.0, 0.3), (0.3, 0.4), (0.4, 0.45), (0.45, 0.5))
+STUDY_NOISE_FREQS = (0.30, 0.35, 0.40, 0.45, 0.48, 0.50)
 
 RECIP_ENTRIES = 256
 RECIP_W = 17
@@ -202,6 +203,13 @@ def study(coef):
     for rate in REPORT_RATES:
         total, shares = band_errors(coef, SAMPLE_RATE_GSPS / rate)
         print(f"{rate:6.2f} {total:7.1f}" + "".join(f"{e:11.1f}" for e in shares))
+    print()
+    print("Power gain of the unit's taps on white noise, |H|^2 averaged over mu, at")
+    print("each frequency in cycles per sample")
+    print()
+    freqs = np.asarray(STUDY_NOISE_FREQS)
+    print("".join(f"{f:7.2f}" for f in freqs))
+    print("".join(f"{g:7.2f}" for g in noise_gain(coef, freqs)))
 
 
 def quantize(h):
@@ -441,6 +449,16 @@ def mean_response(coef, freq):
     phasor = np.exp(2j * np.pi * freq[:, None, None] * (taps[None, None, :] - mus[None, :, None]))
     powers = mus[None, :] ** np.arange(ORDER)[:, None]
     return np.einsum("fum,jm,ju->fu", phasor, coef, powers).mean(axis=1).real
+
+
+def noise_gain(coef, freq):
+    """Interpolator power gain at freq cycles per sample, averaged over mu."""
+    mus = (np.arange(MU_POINTS) + 0.5) / MU_POINTS
+    taps = np.arange(TAPS) + FIRST_TAP
+    phasor = np.exp(2j * np.pi * freq[:, None, None] * (taps[None, None, :] - mus[None, :, None]))
+    powers = mus[None, :] ** np.arange(ORDER)[:, None]
+    response = np.einsum("fum,jm,ju->fu", phasor, coef, powers)
+    return (np.abs(response) ** 2).mean(axis=1)
 
 
 def gain_terms(coef, period):
