@@ -31,13 +31,15 @@ TARGETS_DB = (12.0, 18.0, 24.0, 30.0)
 # Model
 # ---------------------------------------------------------------------------
 
-def model_sums(bench, samples, info, fe_gain, codes, rounded=False, offset=0):
+def model_sums(bench, samples, info, fe_gain, codes, rounded=False, offset=0,
+               interpolate=reference.interpolate_ideal):
     """Sums of yhat^2 and e^2 over the bits that the checker counts on clean data.
 
     samples start at ADC sample offset of the record. Without rounding the
-    front-end gain and the taps are applied in floating point to band-limited
-    T-samples. With rounding the front-end output, the T-samples and y are
-    rounded and saturated as calibrate.snr_with does.
+    front-end gain and the taps are applied in floating point to the
+    T-samples that interpolate takes, band-limited ones by default. With
+    rounding the front-end output, the T-samples and y are rounded and
+    saturated as calibrate.snr_with does.
     """
     first, end = info.first_sample_bit, info.last_sample_bit + 1
     times = bench.sample_times(info)[first:end] - offset
@@ -48,22 +50,24 @@ def model_sums(bench, samples, info, fe_gain, codes, rounded=False, offset=0):
 
     if rounded:
         front = calibrate.frontend(samples, fe_gain)
-        x = np.clip(np.rint(reference.interpolate_ideal(front, times)), -512, 511)
+        x = np.clip(np.rint(interpolate(front, times)), -512, 511)
         y = np.clip(np.rint(calibrate.causal_matrix(x, delay) @ taps), -512, 511)
     else:
         front = calibrate.FE_SCALE * fe_gain / calibrate.FE_UNITY * samples.astype(np.float64)
-        y = calibrate.causal_matrix(reference.interpolate_ideal(front, times), delay) @ taps
+        y = calibrate.causal_matrix(interpolate(front, times), delay) @ taps
 
-    # First checked bit on clean data, last decided bit
+    # Checked bits on clean data
     low = info.data_bit - first + PATTERN_ORDER + bench.setup.verify_len
-    high = end - first - calibrate.MAIN_TAP
+    high = end - first - calibrate.MAIN_TAP + 1
     error = (y - desired)[low:high]
     return float(np.sum(desired[low:high] ** 2)), float(np.sum(error ** 2))
 
 
-def model_snr(bench, samples, infos, fe_gain, codes, rounded=False, offset=0):
+def model_snr(bench, samples, infos, fe_gain, codes, rounded=False, offset=0,
+              interpolate=reference.interpolate_ideal):
     """SNR in dB of the model over the gates of one measure, with its sums."""
-    sums = [model_sums(bench, samples, info, fe_gain, codes, rounded, offset) for info in infos]
+    sums = [model_sums(bench, samples, info, fe_gain, codes, rounded, offset, interpolate)
+            for info in infos]
     energy = sum(e for e, _ in sums)
     mse = sum(m for _, m in sums)
     return 10.0 * np.log10(energy / mse), energy, mse
@@ -119,7 +123,9 @@ def snr_white_case(build_dir, rate, pw50, seed, targets_db=TARGETS_DB):
     the least-squares fit on band-limited T-samples of a noise-free copy of
     the first gate, programmed with the gain loop and adaptation off. The
     noise of each measure is set so that the floating-point model reads the
-    target SNR, and the instance must read within 0.3 dB of that model.
+    target SNR, and the instance must read within 0.3 dB of that model. The
+    log also gives the model's figure with the instance's rounding and its
+    figure through the timing unit's sub-filters.
     """
     bench = Bench(rate=rate, pw50=pw50, amplitude=AMPLITUDE, noise_rms=0.0, seed=seed)
     s = bench.script
@@ -160,6 +166,8 @@ def snr_white_case(build_dir, rate, pw50, seed, targets_db=TARGETS_DB):
     for k, (pair, target_db, noise) in enumerate(zip(pairs, targets_db, noises)):
         float_db, energy, mse = model_snr(bench, stimulus.samples, pair, fe_gain, codes)
         rounded_db = model_snr(bench, stimulus.samples, pair, fe_gain, codes, rounded=True)[0]
+        filtered_db = model_snr(bench, stimulus.samples, pair, fe_gain, codes,
+                                interpolate=reference.interpolate_farrow)[0]
         clean_model = bench.measure_model(PATTERN, TARGET, 0, list(pair))
         bits = clean_model.counter("BITS")
 
@@ -171,12 +179,14 @@ def snr_white_case(build_dir, rate, pw50, seed, targets_db=TARGETS_DB):
                                       ranges=measure_ranges(bits))
         expect_abort(bench, 0xC80 + k)
         s.print(f"measure {k} target {target_db:.0f} dB noise {noise:.4f} model "
-                f"{float_db:.3f} dB rounded model {rounded_db:.3f} dB")
+                f"{float_db:.3f} dB rounded model {rounded_db:.3f} dB sub-filter model "
+                f"{filtered_db:.3f} dB")
         s.show(number, checker.COUNTER["ENERGY"], int(round(energy)))
         s.show(number, checker.COUNTER["MSE"], int(round(mse)))
         s.snr(number, float_db, TOLERANCE_DB)
         bench.notes[f"snr_{target_db:.0f}"] = (f"noise {noise:.4f} model {float_db:.3f} dB "
-                                               f"rounded {rounded_db:.3f} dB")
+                                               f"rounded {rounded_db:.3f} dB "
+                                               f"sub-filters {filtered_db:.3f} dB")
     s.wait_play()
     return finish(bench, build_dir)
 
