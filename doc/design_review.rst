@@ -228,10 +228,23 @@ engines themselves.
        at 2.7 Gb/s, which misses the -42 dB aim and is a known issue; the
        error there comes from readback between 0.45 and 0.5 of the sample
        rate, and 48 taps still give -40.9 dB at 3.0 Gb/s by
-       ``gen_timing_tables.py --study``); tb.snr_sweep, snr_sweep_mid,
-       snr_sweep_3000, snr_sweep_3300 and snr_sweep_high (1.92 to
-       3.6 Gb/s, 12 to 30 dB, within 0.3 dB of the model's own band-limited
-       path); snr_sweep_pw20 fails at 30 dB on the model's aliasing floor
+       ``gen_timing_tables.py --study``). tb.snr_sweep, snr_sweep_mid and
+       snr_sweep_high pass in every gate from 12 to 30 dB at 1.92 to
+       3.6 Gb/s, from -0.209 to +0.106 dB off the model's band-limited
+       T-samples. snr_sweep_3000, snr_sweep_3300 and snr_sweep_pw20 pass
+       from 12 to 24 dB (-0.155 to +0.077 dB) and fail at 30 dB in both
+       simulators, listed as known failures. With the noise low-passed to
+       0.3 cycles per sample, the instance reads 30.563 dB against the
+       model's 30.028 dB at 3.0 Gb/s (0.660 LSB rms of noise), 30.336 dB
+       against 29.946 dB at 3.3 Gb/s (0.677 LSB) and 31.108 dB against
+       29.918 dB at 2.7 Gb/s on PW50/T 2.0 (0.558 LSB).
+       The model's band-limited T-samples keep the aliased readback near the
+       Nyquist frequency, which the sub-filters attenuate, and this lowers
+       the model's figure. On white ADC noise the snr_white tests (1.92 to
+       3.6 Gb/s, PW50/T 2.0 to 3.0, 12 to 30 dB, floating-point model) read
+       -0.133 to +1.903 dB off the model, and eight of the 15 fail at 2.7 to
+       3.3 Gb/s, with the instance above the model, as known failures (the
+       sub-filters pass 0.52 of the noise power at 0.45 cycles per sample).
    * - R14
      - Average with four phases at 1.92 Gb/s -0.2 %: pass 3 is 1.5 input
        samples late, and a single carry left mu above one. A negative
@@ -512,16 +525,21 @@ target that runs each.
      - ``make test-top T=snr_sweep_high``
    * - tb.snr_sweep_3000
      - top-level test
-     - passes in both simulators
+     - fails in the 30 dB gate in both simulators, a known failure (R13)
      - ``make test-top T=snr_sweep_3000``
    * - tb.snr_sweep_3300
      - top-level test
-     - passes in both simulators
+     - fails in the 30 dB gate in both simulators, a known failure (R13)
      - ``make test-top T=snr_sweep_3300``
    * - tb.snr_sweep_pw20
      - top-level test
-     - passes in both simulators
+     - fails in the 30 dB gate in both simulators, a known failure (R13)
      - ``make test-top T=snr_sweep_pw20``
+   * - tb.snr_white_1920_pw20 to snr_white_3600_pw30 (15 tests)
+     - top-level tests
+     - seven pass in both simulators, and eight fail in 18 measures at 2.7
+       to 3.3 Gb/s in both simulators, known failures (R13)
+     - ``make test``
    * - tb.stream_queued
      - top-level test
      - passes in both simulators

@@ -289,6 +289,28 @@ Rate         Fit at this rate,    Fit at this rate,
 2.3 Gb/s     -43.6 dB             -45.7 dB
 ============ ==================== ====================
 
+The sub-filters also decide how much white noise near the Nyquist frequency
+reaches the T-samples. A real filter has a real response at 0.5 cycles per
+sample, where a delay of half a sample needs a quarter turn, so every bank
+loses that band at mu near 0.5. The script's study run also prints the
+power gain of the unit's taps on white noise, averaged over mu.
+
+========================== ===== ===== ===== ===== ===== =====
+Cycles per sample          0.30  0.35  0.40  0.45  0.48  0.50
+========================== ===== ===== ===== ===== ===== =====
+Power gain, mean over mu   0.99  1.03  0.93  0.52  0.28  0.23
+========================== ===== ===== ===== ===== ===== =====
+
+From about 2.7 to 3.3 Gb/s this band folds to T-frequencies where the EPR4
+equalizer has gain, so on white ADC noise the equalized error of the
+instance holds less noise than that of band-limited T-samples, and the SNR
+that it measures reads high (section SNR Floor). A gain near one up to the
+Nyquist frequency would need taps that give up the interpolation error of
+the 3.6 Gb/s readback, which lies in the same band. A least-squares search
+of tables of the present structure, run outside the make targets, found
+none that kept the errors at 1.92 and 3.6 Gb/s and brought the white-noise
+tests of section SNR Floor within 0.3 dB.
+
 Offset Stream
 -------------
 
@@ -912,12 +934,12 @@ Test              This design                      Model
 ================= ================================ ================================
 ber_long          629 errors, 13.32 dB, no slip    1,097 errors, 13.03 dB
 ber_short         52 errors, 13.30 dB              94 errors, 13.03 dB
-snr_sweep_high    12.01 dB in the 12 dB gate       12.11 dB
+snr_sweep_high    12.04 dB in the 12 dB gate       12.10 dB
 ================= ================================ ================================
 
 ber_long counts 0.57 times the model's errors against the limit of 1.3, and
-snr_sweep_high reads 0.10 dB below the model against the limit of 0.3 dB,
-where the previous design read 11.26 dB after its slip.
+snr_sweep_high reads 0.07 dB below the model against the limit of 0.3 dB at
+7.44 LSB of noise, where the previous design read 11.26 dB after its slip.
 
 The MM stage holds each lane's sample and decision twice, once for the
 lane's own product and once for the next lane's, so that no operand drives
@@ -968,74 +990,179 @@ longer slips.
 SNR Floor
 ---------
 
-The model's SNR path takes the front-end output at the true T-instants
-through the cubic Farrow interpolator with the sub-filters of this unit, in
-floating point, and fits the equalizer taps by least squares on those
-T-samples. It used a band-limited interpolator before. On the PW50/T 2.0
-channel at 2.7 Gb/s that reference read 29.98 dB at 30 dB, while the instance
-read 30.34 dB with the same taps (snr_sweep_pw20). The candidate causes were
-measured in the model without noise, on a 16,000-bit gate of that test's
-channel. The table lists the SNR of each path with the taps that the test
-programs and with taps fitted to the path itself.
+The snr_sweep tests compare the SNR that the instance forms from ENERGY and
+MSE with a model of the same ADC samples, and a gate passes when the two lie
+within 0.3 dB. The readback is a sum of Lorentzian transitions, an isolated
+one peaking at 80 LSB, and the target is EPR4 with a decision delay of 3.
+No filter is placed ahead of the ADC except in snr_sweep_pw15_ctf. The
+Gaussian noise is low-passed to 0.3 cycles per sample by a 129-tap FIR with
+a Kaiser window (beta 8) and scaled to the gate's rms. The ADC then rounds
+the sum to 8 bits, which adds white quantization noise of its own. Each gate
+holds 16,000 PRBS15 T-samples, and the gain loop and equalizer adaptation
+are off.
 
-=============================================== =========== ===========
-Path                                            Test taps   Own taps
-=============================================== =========== ===========
-Band-limited, true T-instants                   32.74 dB    32.78 dB
-Band-limited, 0.03 to 0.1 T early or late       17.9 to     32.74 to
-                                                27.6 dB     32.83 dB
-Farrow sub-filters, true T-instants             33.74 dB    35.15 dB
-Band-limited, ADC samples not rounded                       33.23 dB
-Farrow sub-filters, ADC samples not rounded                 35.77 dB
-Readback at the T-instants, no ADC              31.19 dB    42.27 dB
-=============================================== =========== ===========
+The model forms the figure of each gate in four steps:
 
-The instance's floor without noise, measured before this change, was
-33.65 dB. Sampling phase is not the cause. Taps fitted at a phase up to
-0.1 T off reach the same floor within 0.1 dB, so no phase does better than
-the true one, and with the test's taps an offset of 0.03 T already costs
-5 dB. Equalizer convergence is not the cause either, because the test holds
-the taps fixed. Aliasing sets
-the floor, since the same readback taken at the T-instants without sampling
-reaches 42.3 dB. The unfiltered readback above the ADC Nyquist frequency
-folds to just below it, where the sub-filters roll off, so the Farrow path
-passes less of the aliased power than a band-limited one. With the test's
-taps the Farrow path reads 33.74 dB against the instance's 33.65 dB. With
-taps fitted on the Farrow path, as the test now programs them, a gate
-without noise read 35.00 dB in the instance against the model's 35.07 dB, and
-23.63 dB against 23.67 dB at 3.6 Gb/s and PW50/T 1.5.
+1. The front end of section Front End is computed in integers at unity gain,
+   with dc and asym at zero. Band-limited T-samples of its output are taken
+   at the true T-instants. The samples are mirrored, upsampled 64 times with
+   a zero-padded FFT and read off the fine grid by cubic Lagrange
+   interpolation.
+2. Ten taps are fitted by least squares on those T-samples, which are not
+   rounded, to the EPR4 output of the written bits, with 200 bits left out
+   at each end. With g the main tap, FE_GAIN is round(256 g) and each tap
+   code is round(256 tap / g) clipped to -512 .. 511, so the main tap code
+   is 256. The instance is programmed with these values.
+3. The front end is computed again at that FE_GAIN. Its T-samples and the
+   equalizer output y are rounded to integers and clipped to -512 .. 511,
+   the words of the instance. No gate of these tests reaches a clip.
+4. yhat is the EPR4 output of the written bits, and the SNR is
+   10 log10(sum yhat^2 / sum (y - yhat)^2) over the data bits from 200 to
+   the eighth last. The instance sums over the bits it checks, which is a
+   different window.
 
-The table compares the test in Verilator with the previous model and with
-the present one, whose taps and noise levels are fitted on the Farrow path.
+The noise rms of each gate is found by a 14-step bisection on a separate
+track of 16,000 bits, on which the four steps give the target. The model's
+figure for the test gate therefore lies near the target rather than on it
+(11.875 to 12.197 dB at 12 dB). On PW50/T 1.5 at 2.7 and 3.6 Gb/s that
+track stays below 30 dB even without noise, so the bisection ends at its
+lower bound of 0.0012 LSB and the second gate runs at the model's noise-free
+floor.
 
-================ ============================= =============================
-SNR target       Band-limited model            Farrow model
-================ ============================= =============================
-12 dB            11.82 dB, model 11.98 dB      11.87 dB, model 11.98 dB
-18 dB            17.92 dB, model 18.09 dB      17.95 dB, model 18.08 dB
-24 dB            24.03 dB, model 24.09 dB      23.99 dB, model 24.11 dB
-30 dB            30.34 dB, model 29.98 dB      29.91 dB, model 30.05 dB
-================ ============================= =============================
+The tables give the noise as its rms in ADC LSB ahead of the ADC's rounding.
+Verilator and the simulator give the same figures to 1 mdB. snr_sweep,
+snr_sweep_mid and snr_sweep_high (1.92, 2.7 and 3.6 Gb/s) pass in every gate
+from 12 to 30 dB, with the instance from -0.209 to +0.106 dB off the model.
+The table lists the other tests with four gates.
 
-The table gives the SNR tests on PW50/T 1.5 and 3.0 channels in Verilator,
-against the Farrow model, with the limit of 0.3 dB. At 3.6 Gb/s and
-PW50/T 1.5 the readback aliases so much that the noise-free floor of the
-channel is 23.7 dB, so that test's second gate is taken at the floor.
-snr_sweep_pw15_ctf passes the readback through a zero-phase low-pass at 0.45
-cycles per sample ahead of the ADC, in place of the continuous-time filter
-of a read channel, which lifts the floor to 38.7 dB.
+================ ==== ====== ====== ========== ============ ========= ==============
+Test             Gb/s PW50/T Target Noise, LSB Instance, dB Model, dB Difference, dB
+================ ==== ====== ====== ========== ============ ========= ==============
+snr_sweep_pw20   2.7  2.0    12 dB  8.751      11.832       11.987    -0.155
+snr_sweep_pw20   2.7  2.0    18 dB  4.196      17.974       18.091    -0.117
+snr_sweep_pw20   2.7  2.0    24 dB  1.940      24.164       24.087    +0.077
+snr_sweep_pw20   2.7  2.0    30 dB  0.558      31.108       29.918    +1.190
+snr_sweep_3000   3.0  2.5    12 dB  7.286      11.941       11.993    -0.052
+snr_sweep_3000   3.0  2.5    18 dB  3.500      17.959       18.010    -0.051
+snr_sweep_3000   3.0  2.5    24 dB  1.659      24.133       24.092    +0.041
+snr_sweep_3000   3.0  2.5    30 dB  0.660      30.563       30.028    +0.535
+snr_sweep_3300   3.3  2.5    12 dB  7.250      11.823       11.875    -0.052
+snr_sweep_3300   3.3  2.5    18 dB  3.495      18.037       18.071    -0.034
+snr_sweep_3300   3.3  2.5    24 dB  1.671      24.074       24.027    +0.047
+snr_sweep_3300   3.3  2.5    30 dB  0.677      30.336       29.946    +0.390
+================ ==== ====== ====== ========== ============ ========= ==============
 
-=================== ========= ======================== ========================
-Test                Rate      12 dB gate               30 dB gate
-=================== ========= ======================== ========================
-snr_sweep_pw15_low  1.92 Gb/s 12.05 dB, model 12.12 dB 29.80 dB, model 30.03 dB
-snr_sweep_pw15_mid  2.7 Gb/s  12.09 dB, model 12.18 dB 29.95 dB, model 30.06 dB
-snr_sweep_pw15_high 3.6 Gb/s  11.82 dB, model 11.89 dB 23.64 dB, model 23.67 dB
-snr_sweep_pw15_ctf  3.6 Gb/s  11.92 dB, model 12.01 dB 30.02 dB, model 30.11 dB
-snr_sweep_pw30_low  1.92 Gb/s 11.92 dB, model 11.95 dB 29.77 dB, model 29.91 dB
-snr_sweep_pw30_mid  2.7 Gb/s  11.91 dB, model 12.03 dB 29.96 dB, model 30.09 dB
-snr_sweep_pw30_high 3.6 Gb/s  11.96 dB, model 12.05 dB 29.86 dB, model 29.93 dB
-=================== ========= ======================== ========================
+The three tests miss the limit in their 30 dB gate and are listed as known
+failures. In each the instance reads above the model. Without a filter ahead
+of the ADC, the readback above the ADC's Nyquist frequency folds to just
+below it, where the T-spaced equalizer cannot remove it. The model's
+band-limited T-samples keep that part, while the interpolator's sub-filters
+roll off there and pass less of it, so the instance reads high once the
+noise is low. A side calculation that no test runs supports this. It takes
+the same ADC samples, FE_GAIN and taps through the sub-filters of section
+Interpolator in place of the band-limited interpolation, and the instance
+reads 0.035 to 0.134 dB below that figure in all 40 gates of the 14 tests.
+In the three 30 dB gates above and in the floor gate of snr_sweep_pw15_mid
+it reads 0.04 to 0.12 dB below it.
+
+The same side calculation gives the noise-free floors of the bisection's
+track in the table below, each path with taps fitted on its own T-samples.
+
+=================== ==== ====== ================= ================
+Test                Gb/s PW50/T Band-limited, dB  Sub-filters, dB
+=================== ==== ====== ================= ================
+snr_sweep_pw20      2.7  2.0    31.35             34.92
+snr_sweep_3000      3.0  2.5    33.63             35.90
+snr_sweep_3300      3.3  2.5    33.86             35.30
+snr_sweep_pw15_mid  2.7  1.5    26.56             30.49
+snr_sweep_pw15_high 3.6  1.5    23.63             23.63
+snr_sweep_pw15_ctf  3.6  1.5    39.20             38.60
+=================== ==== ====== ================= ================
+
+At 3.6 Gb/s on PW50/T 1.5 both paths reach 23.63 dB, so there the
+sub-filters do not raise the floor, and snr_sweep_pw15_high reads within
+0.05 dB of the model at its floor. snr_sweep_pw15_ctf passes the readback
+through a zero-phase Kaiser-windowed sinc low-pass at 0.45 cycles per sample
+ahead of the ADC, in place of the continuous-time filter of a read channel.
+
+The table lists the tests with two gates, at 12 dB and at 30 dB or the
+model's floor.
+
+=================== ==== ====== ====== ========== ============ ========= ==============
+Test                Gb/s PW50/T Target Noise, LSB Instance, dB Model, dB Difference, dB
+=================== ==== ====== ====== ========== ============ ========= ==============
+snr_sweep_pw15_low  1.92 1.5    12 dB  11.403     12.025       12.119    -0.094
+snr_sweep_pw15_low  1.92 1.5    30 dB  1.285      29.898       30.065    -0.167
+snr_sweep_pw15_mid  2.7  1.5    12 dB  8.998      12.136       12.197    -0.061
+snr_sweep_pw15_mid  2.7  1.5    floor  0.001      28.202       26.430    +1.772
+snr_sweep_pw15_high 3.6  1.5    12 dB  8.019      11.822       11.897    -0.075
+snr_sweep_pw15_high 3.6  1.5    floor  0.001      23.630       23.678    -0.048
+snr_sweep_pw15_ctf  3.6  1.5    12 dB  8.344      11.922       12.015    -0.093
+snr_sweep_pw15_ctf  3.6  1.5    30 dB  0.941      29.886       30.082    -0.196
+snr_sweep_pw30_low  1.92 3.0    12 dB  7.303      11.914       11.953    -0.039
+snr_sweep_pw30_low  1.92 3.0    30 dB  0.731      29.743       29.863    -0.120
+snr_sweep_pw30_mid  2.7  3.0    12 dB  6.185      11.891       12.019    -0.128
+snr_sweep_pw30_mid  2.7  3.0    30 dB  0.602      29.868       30.041    -0.173
+snr_sweep_pw30_3000 3.0  3.0    12 dB  6.061      11.884       11.958    -0.074
+snr_sweep_pw30_3000 3.0  3.0    30 dB  0.582      29.751       29.885    -0.134
+snr_sweep_pw30_high 3.6  3.0    12 dB  6.349      11.959       12.058    -0.099
+snr_sweep_pw30_high 3.6  3.0    30 dB  0.475      30.190       29.946    +0.244
+=================== ==== ====== ====== ========== ============ ========= ==============
+
+snr_sweep_pw15_mid misses the limit at its floor, by the same aliasing as
+above, and is listed as a known failure. Every other gate of the table is
+within the limit.
+
+The snr_white tests measure the same target on white noise, against a model
+in floating point. The readback is a sum of Lorentzian transitions, an
+isolated one peaking at 50 LSB, with no filter ahead of the ADC. White
+Gaussian noise is added to every sample before the ADC rounds it. The taps
+are fitted by least squares on band-limited T-samples of a noise-free copy
+of the first gate and programmed with the gain loop and adaptation off.
+Each measure covers two gates of a 320-bit preamble, the sync mark and
+30,000 PRBS15 data bits. The model takes band-limited T-samples of the ADC
+samples that the test plays, applies FE_GAIN and the taps without rounding,
+and sums yhat^2 and e^2 over the bits that the checker counts. The noise of
+each measure is found by bisection on those samples, so the model reads the
+target within 0.007 dB. At 3.6 Gb/s on PW50/T 2.0 the noise-free channel
+reads 28.32 dB, and that test's last measure runs without noise. The log of
+each test also gives the model's figure through the sub-filters of section
+Interpolator in place of the band-limited interpolation.
+
+The table gives the instance's SNR minus the model's for each measure, and
+the range of the instance's SNR minus the sub-filter figure over the four
+measures. Verilator and the simulator give the same figures to 1 mdB.
+
+=================== ==== ====== ====== ====== ====== ====== ================
+Test                Gb/s PW50/T 12 dB  18 dB  24 dB  30 dB  Less sub-filters
+=================== ==== ====== ====== ====== ====== ====== ================
+snr_white_1920_pw20 1.92 2.0    +0.227 +0.220 +0.168 -0.012 -0.146 to -0.066
+snr_white_1920_pw25 1.92 2.5    +0.115 +0.122 +0.079 -0.025 -0.188 to -0.071
+snr_white_1920_pw30 1.92 3.0    +0.024 +0.050 +0.004 -0.116 -0.200 to -0.070
+snr_white_2700_pw20 2.7  2.0    +0.415 +0.434 +0.621 +1.223 -0.121 to -0.059
+snr_white_2700_pw25 2.7  2.5    +0.584 +0.592 +0.591 +0.599 -0.166 to -0.096
+snr_white_2700_pw30 2.7  3.0    +0.758 +0.688 +0.596 +0.286 -0.180 to -0.099
+snr_white_3000_pw20 3.0  2.0    +0.116 +0.209 +0.515 +1.903 -0.128 to -0.054
+snr_white_3000_pw25 3.0  2.5    +0.195 +0.222 +0.292 +0.526 -0.101 to -0.055
+snr_white_3000_pw30 3.0  3.0    +0.348 +0.324 +0.283 +0.021 -0.123 to -0.046
+snr_white_3300_pw20 3.3  2.0    -0.050 -0.015 +0.102 +0.533 -0.136 to -0.070
+snr_white_3300_pw25 3.3  2.5    -0.038 -0.006 +0.048 +0.375 -0.125 to -0.057
+snr_white_3300_pw30 3.3  3.0    -0.001 +0.009 +0.069 +0.275 -0.136 to -0.061
+snr_white_3600_pw20 3.6  2.0    -0.076 -0.076 -0.112 -0.133 -0.114 to -0.074
+snr_white_3600_pw25 3.6  2.5    -0.073 -0.066 -0.045 +0.034 -0.111 to -0.078
+snr_white_3600_pw30 3.6  3.0    -0.061 -0.060 +0.004 +0.186 -0.115 to -0.076
+=================== ==== ====== ====== ====== ====== ====== ================
+
+Eighteen measures in eight tests miss the limit, each with the instance
+above the model, and the eight tests are listed as known failures. The
+instance reads 0.046 to 0.200 dB below the sub-filter figure in all 60
+measures, which leaves the sub-filters' loss of the band near the Nyquist
+frequency as the cause of the excess. At 12 to 24 dB that loss is of white
+noise, at 2.7 and 3.0 Gb/s. At 30 dB it is also of aliased readback, which
+puts the model's noise-free floor near 30 dB on PW50/T 2.0 (30.97 dB at
+2.7 Gb/s, 30.26 dB at 3.0 Gb/s and 31.93 dB at 3.3 Gb/s). The model then
+reaches 30 dB with little noise, while the sub-filters pass less of the
+aliased part.
 
 Synthesis
 ---------
