@@ -244,7 +244,12 @@ def noise_for_gate_snr(config, levels, delay, snr_target_db, bits=16000, iterati
         return calibrate.fit_gate(samples, times, track.bits()[span], levels, delay,
                                   interpolate=reference.interpolate_ideal)[2]
 
-    low, high = 0.0, config.amplitude / 2.0
+    return bisect_noise(measure, snr_target_db, config.amplitude / 2.0, iterations)
+
+
+def bisect_noise(measure, snr_target_db, upper, iterations):
+    """Noise rms in 0 .. upper at which measure(noise) falls to snr_target_db."""
+    low, high = 0.0, upper
     for _ in range(iterations):
         middle = 0.5 * (low + high)
         if measure(middle) > snr_target_db:

@@ -10,7 +10,7 @@ import checker
 import reference
 from bench import Bench, DRAIN_CYCLES, RECORD_TIMEOUT
 from cases import expect_abort, finish, test_table
-from cases_path import path_registers
+from cases_path import bisect_noise, path_registers
 
 PATTERN = "prbs15"
 PATTERN_ORDER = 15
@@ -94,14 +94,7 @@ def noise_for_model_snr(bench, infos, clean, unit, fe_gain, codes, snr_target_db
 
     if measure(0.0) <= snr_target_db:
         return 0.0
-    lower, upper = 0.0, bench.config.amplitude / 2.0
-    for _ in range(BISECTIONS):
-        middle = 0.5 * (lower + upper)
-        if measure(middle) > snr_target_db:
-            lower = middle
-        else:
-            upper = middle
-    return 0.5 * (lower + upper)
+    return bisect_noise(measure, snr_target_db, bench.config.amplitude / 2.0, BISECTIONS)
 
 
 # ---------------------------------------------------------------------------
