@@ -442,23 +442,23 @@ def blend_steps(coef):
 # ---------------------------------------------------------------------------
 # Sharpening gain of the averager
 # ---------------------------------------------------------------------------
-def mean_response(coef, freq):
-    """Interpolator response at freq cycles per sample, averaged over mu."""
+def response(coef, freq):
+    """Interpolator response at freq cycles per sample, one column per mu."""
     mus = (np.arange(MU_POINTS) + 0.5) / MU_POINTS
     taps = np.arange(TAPS) + FIRST_TAP
     phasor = np.exp(2j * np.pi * freq[:, None, None] * (taps[None, None, :] - mus[None, :, None]))
     powers = mus[None, :] ** np.arange(ORDER)[:, None]
-    return np.einsum("fum,jm,ju->fu", phasor, coef, powers).mean(axis=1).real
+    return np.einsum("fum,jm,ju->fu", phasor, coef, powers)
+
+
+def mean_response(coef, freq):
+    """Interpolator response at freq cycles per sample, averaged over mu."""
+    return response(coef, freq).mean(axis=1).real
 
 
 def noise_gain(coef, freq):
     """Interpolator power gain at freq cycles per sample, averaged over mu."""
-    mus = (np.arange(MU_POINTS) + 0.5) / MU_POINTS
-    taps = np.arange(TAPS) + FIRST_TAP
-    phasor = np.exp(2j * np.pi * freq[:, None, None] * (taps[None, None, :] - mus[None, :, None]))
-    powers = mus[None, :] ** np.arange(ORDER)[:, None]
-    response = np.einsum("fum,jm,ju->fu", phasor, coef, powers)
-    return (np.abs(response) ** 2).mean(axis=1)
+    return (np.abs(response(coef, freq)) ** 2).mean(axis=1)
 
 
 def gain_terms(coef, period):
