@@ -1131,7 +1131,10 @@ Interpolator in place of the band-limited interpolation.
 
 The table gives the instance's SNR minus the model's for each measure, and
 the range of the instance's SNR minus the sub-filter figure over the four
-measures. Verilator and the simulator give the same figures to 1 mdB.
+measures. Verilator and the simulator give the same figures to 1 mdB. The
+noise rms ahead of the ADC's rounding runs from 3.88 to 6.22 LSB at 12 dB,
+1.93 to 3.06 LSB at 18 dB, 0.89 to 1.45 LSB at 24 dB and 0.19 to 0.66 LSB
+at 30 dB, and the log gives it for each measure.
 
 =================== ==== ====== ====== ====== ====== ====== ================
 Test                Gb/s PW50/T 12 dB  18 dB  24 dB  30 dB  Less sub-filters
