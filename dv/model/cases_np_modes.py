@@ -71,13 +71,7 @@ def model_error(bench, info, y, gate=None):
     bits = np.asarray(bench.detected(info), dtype=np.float64)
     if gate is not None:
         bits = np.where(gate.checked == 1, gate.reference, bits)
-    nrz = 2.0 * bits - 1.0
-    count = len(y)
-    yhat = np.zeros(count)
-    for i, level in enumerate(levels):
-        yhat[i:] += level * nrz[:count - i]
-    yhat = np.clip(yhat, checker.YHAT_MIN, checker.YHAT_MAX)
-    return (y - yhat).astype(np.int64)
+    return (y - data.clipped_yhat(bits[:len(y)], levels)).astype(np.int64)
 
 
 def acquiring_error(bench, stimulus, info, gate):

@@ -129,6 +129,11 @@ class GateBits:
 SETTLED_BITS = 300
 
 
+def clipped_yhat(bits, levels):
+    """Target output of the bits, clipped to the equalizer output range as the error stage does."""
+    return np.clip(reference.ideal_output(bits, levels), checker.YHAT_MIN, checker.YHAT_MAX)
+
+
 def gate_bits(bench, info, pattern, target=None, setup=None, care_start=None):
     """Detected bits and the checker's flags for one gate.
 
@@ -370,11 +375,7 @@ def path_samples(bench, stimulus, info, fe_gain, taps, phase_bits=0.0, offset_bi
         detected = reference.viterbi(y, levels).astype(np.float64)
     else:
         detected = np.asarray(bench.detected(info), dtype=np.float64)
-    nrz = 2.0 * detected - 1.0
-    yhat = np.zeros(count)
-    for i, level in enumerate(levels):
-        yhat[i:] += level * nrz[:count - i]
-    yhat = np.clip(yhat, checker.YHAT_MIN, checker.YHAT_MAX)
+    yhat = clipped_yhat(detected[:count], levels)
     offs = None
     if offset_bits:
         offs_times = t_instants(bench, info, phase_bits + offset_bits)
