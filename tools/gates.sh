@@ -7,6 +7,7 @@ set -euo pipefail
 
 ROOT=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 BUILD_DIR=${BUILD_DIR:-build}
+[[ $BUILD_DIR == /* ]] || BUILD_DIR=$PWD/$BUILD_DIR
 POPPY=${POPPY:-poppy}
 PYTHON=${PYTHON:-python3}
 GATES_NETLIST=${GATES_NETLIST:-$BUILD_DIR/synth/wgx_dsa/wgx_dsa.v}
@@ -83,7 +84,7 @@ for test in "$@"; do
   else
     timeout "$GATES_TIMEOUT" "$POPPY" sim -f "$FILE_LIST" "$GATES_NETLIST" "${cell_models[@]}" \
       -nospecify --threads "$GATES_THREADS" --top tb --seed "$seed" --status "$run_dir/poppy.status" \
-      "+test=$test" "+build=$PWD/$gen_dir" "+run=$PWD/$run_dir" > "$log" 2>&1 || rc=$?
+      "+test=$test" "+build=$gen_dir" "+run=$run_dir" > "$log" 2>&1 || rc=$?
     if [[ $rc -eq 124 ]]; then
       status=TIMEOUT
     elif [[ $(head -n 1 "$run_dir/poppy.status" 2> /dev/null) == refused ]]; then
@@ -96,8 +97,8 @@ for test in "$@"; do
   fi
 
   if [[ $status == PASS && -f $gen_dir/check ]]; then
-    if ! timeout "$GATES_TIMEOUT" "$PYTHON" dv/model/check_case.py "$test" "$PWD/$gen_dir" \
-      "$PWD/$run_dir" >> "$log" 2>&1; then
+    if ! timeout "$GATES_TIMEOUT" "$PYTHON" dv/model/check_case.py "$test" "$gen_dir" \
+      "$run_dir" >> "$log" 2>&1; then
       echo "TEST FAILED in the model check" >> "$log"
       status=FAIL
     fi

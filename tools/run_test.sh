@@ -6,6 +6,7 @@
 set -euo pipefail
 
 BUILD_DIR=${BUILD_DIR:-build}
+[[ $BUILD_DIR == /* ]] || BUILD_DIR=$PWD/$BUILD_DIR
 TEST_TIMEOUT=${TEST_TIMEOUT:-600}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-900}
 VERILATOR=${VERILATOR:-verilator}
@@ -69,7 +70,7 @@ do_gen() {
   fi
   if [[ ${#generator[@]} -eq 0 ]]; then
     echo PASS > "$gen_dir/done"
-  elif timeout "$TEST_TIMEOUT" "$PYTHON" "${generator[@]}" "$PWD/$gen_dir" > "$gen_dir/gen.log" 2>&1; then
+  elif timeout "$TEST_TIMEOUT" "$PYTHON" "${generator[@]}" "$gen_dir" > "$gen_dir/gen.log" 2>&1; then
     echo PASS > "$gen_dir/done"
   else
     echo NOGEN > "$gen_dir/done"
@@ -94,7 +95,7 @@ do_build() {
     verilator)
       if command -v ccache > /dev/null; then
         export OBJCACHE=ccache
-        export CCACHE_DIR=${CCACHE_DIR:-$PWD/$BUILD_DIR/ccache}
+        export CCACHE_DIR=${CCACHE_DIR:-$BUILD_DIR/ccache}
       fi
       if timeout "$BUILD_TIMEOUT" "$VERILATOR" "${VERILATOR_FLAGS[@]}" -j "$VERILATOR_BUILD_JOBS" \
         -Mdir "$obj_dir" -f "$file_list" > "$obj_dir/build.log" 2>&1; then
@@ -119,7 +120,7 @@ do_run() {
   local obj_dir=$BUILD_DIR/obj/$sim/$obj_name
   local run_dir=$BUILD_DIR/test/$sim/$test/$seed
   local log=$run_dir/run.log
-  local plusargs=("${test_args[@]}" "+build=$PWD/$gen_dir" "+run=$PWD/$run_dir")
+  local plusargs=("${test_args[@]}" "+build=$gen_dir" "+run=$run_dir")
   local rc=0 status
 
   rm -rf "$run_dir"
@@ -164,8 +165,8 @@ do_run() {
   # A generator that leaves a file named check asks for a model check of
   # what the run wrote, and a check that fails or cannot run fails the test.
   if [[ $status == PASS && -n $top_name && -f $gen_dir/check ]]; then
-    if ! timeout "$TEST_TIMEOUT" "$PYTHON" dv/model/check_case.py "$top_name" "$PWD/$gen_dir" \
-      "$PWD/$run_dir" >> "$log" 2>&1; then
+    if ! timeout "$TEST_TIMEOUT" "$PYTHON" dv/model/check_case.py "$top_name" "$gen_dir" \
+      "$run_dir" >> "$log" 2>&1; then
       echo "TEST FAILED in the model check" >> "$log"
       status=FAIL
     fi
