@@ -768,15 +768,20 @@ shifts keep the low-frequency response of the four-phase fit.
 The peak is the largest h[n], the first one where several are equal, at
 index m. If m is the first or last index the results are zero and FLAGS bit
 3 is set. Otherwise a parabola through h[m-1], h[m] and h[m+1] gives the
-peak value H and its time tp. Each half-peak crossing lies between the
-indices n and n + 1 nearest to m where h crosses H/2, and is found on the
-cubic through h[n-1], h[n], h[n+1] and h[n+2] (Lagrange form over those
-four sample times) by bisection to 1/65,536 of the sample spacing. PW50 is
-the time from the left to the right crossing. Where a crossing needs a point
-beyond the ends of h, the end sample is repeated. The results are written
-with the precision given in the Records section and match the model's
-floating-point calculation on the same h to within 2^-12 T in time and 2^-16
-of H in value.
+peak value H and its time tp. The left half-peak crossing lies between the
+last index n before m with h[n] below H/2 and n + 1, and the right one
+between the first index n + 1 after m with h[n+1] below H/2 and n. A sample
+equal to H/2 is not below it. Each crossing is found on the cubic through
+h[n-1], h[n], h[n+1] and h[n+2] (Lagrange form over those four sample times)
+by bisection to 1/65,536 of the sample spacing. Where a crossing needs a
+point beyond the ends of h, the end sample is repeated. Where no sample
+between m and an end of h lies below H/2, the time of that end sample is the
+crossing. PW50 is the time from the left to the right crossing. If h[m] is
+itself below H/2, as it is whenever H is negative, h does not cross H/2 and
+the PW50 written is free. H and tp are then written as usual, with FLAGS
+bit 3 clear. The results are written with the precision given in the Records
+section, and each one that is not free matches the model's floating-point
+calculation on the same h to within 2^-12 T in time and 2^-16 of H in value.
 
 The averager writes two arrays into its region, each starting on a 16-byte
 boundary. The averages come first, word j * P + p holding A_j(p) as a signed
@@ -994,7 +999,8 @@ measure     60      Predictor taps in force at the end, p1 in bits 8:0 and
                     p2 in bits 24:16
 measure     61, 62  PRED_ERR, 48 bits
 measure     63      Zero
-average     59      Peak value H, signed, in the units of h
+average     59      Peak value H, signed, in the units of h, saturated to 32
+                    bits
 average     60      Peak time tp in T, signed, 16 fraction bits
 average     61      PW50/T, unsigned, 16 fraction bits
 average     62      Samples added per position and phase (periods)

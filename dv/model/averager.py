@@ -260,6 +260,7 @@ class Result:
     time: float = 0.0
     pw50: float = 0.0
     peak_index: int = 0
+    crossed: bool = True
 
     def words(self):
         """Result words 59 to 61 of the record."""
@@ -316,8 +317,9 @@ def peak_and_width(h, phases):
     def time(index):
         return index / phases - LAG
 
+    # Below H/2 at the peak itself, PW50 is free
     return Result(no_peak=False, peak=peak, time=time(m + shift),
-                  pw50=time(end) - time(start), peak_index=m)
+                  pw50=time(end) - time(start), peak_index=m, crossed=values[m] >= half)
 
 
 # ---------------------------------------------------------------------------

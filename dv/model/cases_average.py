@@ -107,8 +107,9 @@ def expect_average(bench, build_dir, model, cookie, status, offset=0, result=Non
     word_range(bench, build_dir, number, WORD_PEAK, peak - slack, peak + slack)
     word_range(bench, build_dir, number, WORD_TIME, time - TIME_TOLERANCE,
                time + TIME_TOLERANCE)
-    word_range(bench, build_dir, number, WORD_PW50, width - TIME_TOLERANCE,
-               width + TIME_TOLERANCE)
+    if result.crossed:
+        word_range(bench, build_dir, number, WORD_PW50, width - TIME_TOLERANCE,
+                   width + TIME_TOLERANCE)
     return number
 
 
@@ -185,8 +186,10 @@ def check_output(gen_dir, run_dir):
         return errors
     if abs(peak - result.peak) > abs(result.peak) / (1 << 16) + 1:
         errors.append(f"peak {peak}, model {result.peak:.1f}")
-    for name, value, model_value in (("peak time", time, result.time),
-                                     ("PW50", width, result.pw50)):
+    checked = [("peak time", time, result.time)]
+    if result.crossed:
+        checked.append(("PW50", width, result.pw50))
+    for name, value, model_value in checked:
         if abs(value - model_value * averager.FRACTION) > TIME_TOLERANCE:
             errors.append(f"{name} {value / averager.FRACTION:.5f} T, model "
                           f"{model_value:.5f} T")

@@ -307,7 +307,8 @@ def float_peak_pw50(h, phases):
     right = next((i - 1 for i in range(m + 1, count) if h[i] < half), None)
     start = 0.0 if left is None else crossing(left, True)
     end = float(count - 1) if right is None else crossing(right, False)
-    return peak, tp, (end - start) / phases
+    pw50 = (end - start) / phases if y_0 >= half else None
+    return peak, tp, pw50
 
 
 def check_against_float(h, phases, result):
@@ -323,7 +324,7 @@ def check_against_float(h, phases, result):
         problems.append("peak %d, float %.3f" % (to_s32(peak), f_peak))
     if abs(to_s32(tp) / 65536.0 - f_tp) > 2.0 ** -12:
         problems.append("tp %.6f, float %.6f" % (to_s32(tp) / 65536.0, f_tp))
-    if abs(to_s32(pw50) / 65536.0 - f_pw50) > 2.0 ** -12:
+    if f_pw50 is not None and abs(to_s32(pw50) / 65536.0 - f_pw50) > 2.0 ** -12:
         problems.append("pw50 %.6f, float %.6f" % (to_s32(pw50) / 65536.0, f_pw50))
     return problems
 

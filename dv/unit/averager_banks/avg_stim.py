@@ -297,7 +297,8 @@ def write(out_dir, cases, max_wait=60000):
         stim.extend(pack_entry(word) for word in case.entries)
         ref = getattr(case, "reference", None)
         if ref:
-            lines.append("%-28s float H %.3f tp %.6f pw50 %.6f" % ("", ref[0], ref[1], ref[2]))
+            width = "free" if ref[2] is None else "%.6f" % ref[2]
+            lines.append("%-28s float H %.3f tp %.6f pw50 %s" % ("", ref[0], ref[1], width))
         lines.append("%-28s P %4d periods %5d phases %d cycles %6d status %d H %d tp %.5f "
                      "pw50 %.5f gates %d new tags mid-period %d"
                      % (case.name, case.period, case.periods, case.phases, len(case.entries),
