@@ -8,8 +8,8 @@
 # rtl/averager/wgx_avg_gain_pkg.sv. Run from the repository root:
 #   python3 scripts/gen_timing_tables.py [--check | --study]
 # With --check the files are compared with the committed ones instead. With
-# --study the error of other sub-filter structures and the share of each
-# readback band are printed, and nothing is written.
+# --study the error of other sub-filter structures, the share of each
+# readback band and the white-noise gain are printed, and nothing is written.
 
 import argparse
 import shutil
@@ -43,6 +43,7 @@ MU_POINTS = 64
 STUDY_SHAPES = ((12, 4, 1), (12, 4, 2), (12, 7, 1), (16, 4, 1), (24, 4, 1), (48, 4, 1))
 STUDY_BANDS = ((0.0, 0.3), (0.3, 0.4), (0.4, 0.45), (0.45, 0.5))
 STUDY_NOISE_FREQS = (0.30, 0.35, 0.40, 0.45, 0.48, 0.50)
+STUDY_NOISE_MUS = (0.0, 0.125, 0.25, 0.375, 0.5)
 
 RECIP_ENTRIES = 256
 RECIP_W = 17
@@ -178,7 +179,7 @@ def error_db(h, period):
 
 
 def study(coef):
-    """Prints the error of other structures and the band shares of the unit's."""
+    """Prints the error of other structures, and the band shares and noise gain of the unit's."""
     rates = "".join(f"{rate:7.2f}" for rate in REPORT_RATES)
     print("EPR4-weighted interpolation error in dB at each rate in Gb/s, fitted with")
     print("every rate weighted alike (the unit's row: its quantized taps)")
@@ -204,12 +205,17 @@ def study(coef):
         total, shares = band_errors(coef, SAMPLE_RATE_GSPS / rate)
         print(f"{rate:6.2f} {total:7.1f}" + "".join(f"{e:11.1f}" for e in shares))
     print()
-    print("Power gain of the unit's taps on white noise, |H|^2 averaged over mu, at")
-    print("each frequency in cycles per sample")
+    print("Power gain of the unit's taps on white noise, |H|^2 at each frequency in")
+    print("cycles per sample and its mean over the band (the sum of the squared taps),")
+    print("at fixed mu and averaged over mu")
     print()
     freqs = np.asarray(STUDY_NOISE_FREQS)
-    print("".join(f"{f:7.2f}" for f in freqs))
-    print("".join(f"{g:7.2f}" for g in noise_gain(coef, freqs)))
+    band = (np.arange(FREQ_POINTS) + 0.5) / (2 * FREQ_POINTS)
+    print(f"{'mu':>6}" + "".join(f"{f:7.2f}" for f in freqs) + f"{'Band':>7}")
+    rows = [(f"{mu:6.3f}", [mu]) for mu in STUDY_NOISE_MUS] + [(f"{'mean':>6}", None)]
+    for label, mus in rows:
+        gains = np.append(noise_gain(coef, freqs, mus), noise_gain(coef, band, mus).mean())
+        print(label + "".join(f"{g:7.3f}" for g in gains))
 
 
 def quantize(h):
@@ -442,9 +448,15 @@ def blend_steps(coef):
 # ---------------------------------------------------------------------------
 # Sharpening gain of the averager
 # ---------------------------------------------------------------------------
-def response(coef, freq):
-    """Interpolator response at freq cycles per sample, one column per mu."""
-    mus = (np.arange(MU_POINTS) + 0.5) / MU_POINTS
+def response(coef, freq, mus=None):
+    """Interpolator response at freq cycles per sample, one column per mu.
+
+    Without mus the columns are the centres of MU_POINTS equal parts of the
+    mu range.
+    """
+    if mus is None:
+        mus = (np.arange(MU_POINTS) + 0.5) / MU_POINTS
+    mus = np.asarray(mus, dtype=np.float64)
     taps = np.arange(TAPS) + FIRST_TAP
     phasor = np.exp(2j * np.pi * freq[:, None, None] * (taps[None, None, :] - mus[None, :, None]))
     powers = mus[None, :] ** np.arange(ORDER)[:, None]
@@ -456,9 +468,9 @@ def mean_response(coef, freq):
     return response(coef, freq).mean(axis=1).real
 
 
-def noise_gain(coef, freq):
+def noise_gain(coef, freq, mus=None):
     """Interpolator power gain at freq cycles per sample, averaged over mu."""
-    return (np.abs(response(coef, freq)) ** 2).mean(axis=1)
+    return (np.abs(response(coef, freq, mus)) ** 2).mean(axis=1)
 
 
 def gain_terms(coef, period):
