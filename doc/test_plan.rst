@@ -271,6 +271,14 @@ snr_white_3600_pw30          3.3 and 3.6 Gb/s on PW50/T 2.0, 2.5 and 3.0, each m
                              applies the programmed gain and taps in floating point to
                              band-limited T-samples, reads the target. Where the noise-free
                              channel reads below 30 dB, that measure runs without noise
+snr_white_1920_half_pw20,    The snr_white measures at 1.92 Gb/s on PW50/T 2.0, 2.5 and 3.0 with
+snr_white_1920_half_pw25,    the T-instants half-way between ADC samples. At 1.92 Gb/s a T is
+snr_white_1920_half_pw30     exactly two ADC samples, so every T-instant of a gate falls at the
+                             same phase, and snr_white_1920_pw20 to snr_white_1920_pw30 place
+                             them on the ADC samples
+snr_phase_1920_pw20          Eight snr_white measures at 12 dB at 1.92 Gb/s on PW50/T 2.0, with
+                             the T-instants 0, 1/8, 2/8 and so on to 7/8 of an ADC sample after
+                             an ADC sample, one phase a measure
 pw50_low_15 to               PW50/T at densities 1.5 to 3.0, 30 dB, 64 periods of PRBS9, four
 pw50_high_30,                phases, at 1.92 and 3.6 Gb/s, and with the peak T/8 off the grid
 pw50_off_grid

@@ -259,6 +259,15 @@ def bisect_noise(measure, snr_target_db, upper, iterations):
     return 0.5 * (low + high)
 
 
+def snr_ranges(bits, gates=1):
+    """Counter bounds of a noisy SNR measure over whole gates of clean data."""
+    ranges = {name: (0, (1 << 48) - 1) for name in checker.COUNTER_NAMES}
+    ranges.update(BITS=(bits, bits), GATES=(gates, gates), SYNC_MISS=(0, 0),
+                  CHECKED=(bits - 2000 * gates, bits), ERRORS=(0, bits // 20), SLIPS=(0, 0),
+                  SLIP_NET=(0, 0))
+    return ranges
+
+
 def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0), signal_band=0.0):
     """SNR from the record's ENERGY and MSE against the model's, 12 to 30 dB.
 
@@ -301,10 +310,6 @@ def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0), s
     for k, (info, (fe_gain, codes, model_snr)) in enumerate(zip(infos, fits)):
         clean = bench.measure_model("prbs15", "epr4", 0, [info])
         bits = clean.counter("BITS")
-        ranges = {name: (0, (1 << 48) - 1) for name in checker.COUNTER_NAMES}
-        ranges.update(BITS=(bits, bits), GATES=(1, 1), SYNC_MISS=(0, 0),
-                      CHECKED=(bits - 2000, bits), ERRORS=(0, bits // 20), SLIPS=(0, 0),
-                      SLIP_NET=(0, 0))
         if k > 0:
             s.wait_line(infos[k - 1].fall_cycle + DRAIN_CYCLES)
             s.setup(gate_setup(fe_gain, codes))
@@ -313,7 +318,7 @@ def snr_case(build_dir, rate, pw50, seed, targets_db=(12.0, 18.0, 24.0, 30.0), s
         s.wait_line(info.fall_cycle + DRAIN_CYCLES)
         bench.push_abort(0x880 + k)
         s.ring(2 * k + 2, RECORD_TIMEOUT)
-        number = bench.expect_measure(clean, 0x800 + k, "ABORTED", ranges=ranges)
+        number = bench.expect_measure(clean, 0x800 + k, "ABORTED", ranges=snr_ranges(bits))
         expect_abort(bench, 0x880 + k)
         s.snr(number, model_snr, 0.3)
         bench.notes[f"snr_{targets_db[k]:.0f}"] = f"noise {noise[k]:.3f} model {model_snr:.3f} dB"

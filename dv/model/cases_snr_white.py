@@ -10,7 +10,7 @@ import checker
 import reference
 from bench import Bench, DRAIN_CYCLES, RECORD_TIMEOUT
 from cases import expect_abort, finish, test_table
-from cases_path import bisect_noise, path_registers
+from cases_path import bisect_noise, path_registers, snr_ranges
 
 PATTERN = "prbs15"
 PATTERN_ORDER = 15
@@ -101,35 +101,72 @@ def noise_for_model_snr(bench, infos, clean, unit, fe_gain, codes, snr_target_db
 # Tests
 # ---------------------------------------------------------------------------
 
-def measure_ranges(bits):
-    ranges = {name: (0, (1 << 48) - 1) for name in checker.COUNTER_NAMES}
-    ranges.update(BITS=(bits, bits), GATES=(2, 2), SYNC_MISS=(0, 0),
-                  CHECKED=(bits - 4000, bits), ERRORS=(0, bits // 20), SLIPS=(0, 0),
-                  SLIP_NET=(0, 0))
-    return ranges
+def end_slack(bench, phase):
+    """Gate end slack in T that puts the last T-instant phase ADC samples after a sample.
 
-
-def snr_white_case(build_dir, rate, pw50, seed, targets_db=TARGETS_DB):
-    """SNR from the record's ENERGY and MSE on white ADC noise, 12 to 30 dB.
-
-    Each measure covers two gates of 30,000 PRBS15 data bits. The taps are
-    the least-squares fit on band-limited T-samples of a noise-free copy of
-    the first gate, programmed with the gain loop and adaptation off. The
-    noise of each measure is set so that the floating-point model reads the
-    target SNR, and the instance must read within 0.3 dB of that model. The
-    log also gives the model's figure with the instance's rounding and its
-    figure through the timing unit's sub-filters.
+    The slack is the smallest one of at least half a T, so phase 0 at
+    1.92 Gb/s keeps the usual 0.5. Where a T is a whole number of samples,
+    every T-instant of the gate falls at that phase.
     """
-    bench = Bench(rate=rate, pw50=pw50, amplitude=AMPLITUDE, noise_rms=0.0, seed=seed)
+    period = bench.config.bit_period
+    return (np.ceil(period / 2.0 + phase) - phase) / period
+
+
+def measure_gates(bench, phase=None):
+    """The two gates of a measure, with the T-instants at phase where it is given."""
+    place = {} if phase is None else {"end_slack": end_slack(bench, phase)}
+    first = bench.gate(PATTERN, samples=GATE_SAMPLES, preamble=PREAMBLE, gap_cycles=GATE_GAP,
+                       **place)
+    second = bench.gate(PATTERN, samples=GATE_SAMPLES, preamble=PREAMBLE,
+                        gap_cycles=MEASURE_GAP, **place)
+    return first, second
+
+
+def judge_measure(bench, stimulus, k, pair, fe_gain, codes, target_db, noise, phase=None):
+    """One measure over a pair of gates, its SNR judged against the floating-point model."""
+    s = bench.script
+    float_db, energy, mse = model_snr(bench, stimulus.samples, pair, fe_gain, codes)
+    rounded_db = model_snr(bench, stimulus.samples, pair, fe_gain, codes, rounded=True)[0]
+    filtered_db = model_snr(bench, stimulus.samples, pair, fe_gain, codes,
+                            interpolate=reference.interpolate_farrow)[0]
+    clean_model = bench.measure_model(PATTERN, TARGET, 0, list(pair))
+    bits = clean_model.counter("BITS")
+
+    bench.push_measure(PATTERN, TARGET, 0, cookie=0xC00 + k, adapt=False)
+    s.wait_line(pair[1].fall_cycle + DRAIN_CYCLES)
+    bench.push_abort(0xC80 + k)
+    s.ring(2 * k + 2, RECORD_TIMEOUT)
+    number = bench.expect_measure(clean_model, 0xC00 + k, "ABORTED",
+                                  ranges=snr_ranges(bits, gates=2))
+    expect_abort(bench, 0xC80 + k)
+
+    label, key = f"measure {k}", f"snr_{target_db:.0f}"
+    if phase is not None:
+        label += f" phase {phase:.3f}"
+        key += f"_phase_{phase:.3f}"
+    s.print(f"{label} target {target_db:.0f} dB noise {noise:.4f} model "
+            f"{float_db:.3f} dB rounded model {rounded_db:.3f} dB sub-filter model "
+            f"{filtered_db:.3f} dB")
+    s.show(number, checker.COUNTER["ENERGY"], int(round(energy)))
+    s.show(number, checker.COUNTER["MSE"], int(round(mse)))
+    s.snr(number, float_db, TOLERANCE_DB)
+    bench.notes[key] = (f"noise {noise:.4f} model {float_db:.3f} dB "
+                        f"rounded {rounded_db:.3f} dB "
+                        f"sub-filters {filtered_db:.3f} dB")
+
+
+def white_measures(build_dir, bench, targets_db, phases):
+    """Measures on white ADC noise at each target and phase, with taps of the first gate.
+
+    The taps are the least-squares fit on band-limited T-samples of a
+    noise-free copy of the first gate, programmed with the gain loop and
+    adaptation off. The noise of each measure is set so that the
+    floating-point model reads its target.
+    """
     s = bench.script
     levels = checker.target_levels(TARGET, bench.setup)
     delay = bench.delay(TARGET)
-    pairs = []
-    for _ in targets_db:
-        first = bench.gate(PATTERN, samples=GATE_SAMPLES, preamble=PREAMBLE, gap_cycles=GATE_GAP)
-        second = bench.gate(PATTERN, samples=GATE_SAMPLES, preamble=PREAMBLE,
-                            gap_cycles=MEASURE_GAP)
-        pairs.append((first, second))
+    pairs = [measure_gates(bench, phase) for phase in phases]
 
     # Taps of the noise-free copy
     quiet, clean = channel.build_stimulus(bench.track)
@@ -156,32 +193,34 @@ def snr_white_case(build_dir, rate, pw50, seed, targets_db=TARGETS_DB):
     s.timeout(pairs[-1][1].fall_cycle + 100000)
     bench.start(extra=path_registers(fe_gain, codes))
     s.play()
-    for k, (pair, target_db, noise) in enumerate(zip(pairs, targets_db, noises)):
-        float_db, energy, mse = model_snr(bench, stimulus.samples, pair, fe_gain, codes)
-        rounded_db = model_snr(bench, stimulus.samples, pair, fe_gain, codes, rounded=True)[0]
-        filtered_db = model_snr(bench, stimulus.samples, pair, fe_gain, codes,
-                                interpolate=reference.interpolate_farrow)[0]
-        clean_model = bench.measure_model(PATTERN, TARGET, 0, list(pair))
-        bits = clean_model.counter("BITS")
-
-        bench.push_measure(PATTERN, TARGET, 0, cookie=0xC00 + k, adapt=False)
-        s.wait_line(pair[1].fall_cycle + DRAIN_CYCLES)
-        bench.push_abort(0xC80 + k)
-        s.ring(2 * k + 2, RECORD_TIMEOUT)
-        number = bench.expect_measure(clean_model, 0xC00 + k, "ABORTED",
-                                      ranges=measure_ranges(bits))
-        expect_abort(bench, 0xC80 + k)
-        s.print(f"measure {k} target {target_db:.0f} dB noise {noise:.4f} model "
-                f"{float_db:.3f} dB rounded model {rounded_db:.3f} dB sub-filter model "
-                f"{filtered_db:.3f} dB")
-        s.show(number, checker.COUNTER["ENERGY"], int(round(energy)))
-        s.show(number, checker.COUNTER["MSE"], int(round(mse)))
-        s.snr(number, float_db, TOLERANCE_DB)
-        bench.notes[f"snr_{target_db:.0f}"] = (f"noise {noise:.4f} model {float_db:.3f} dB "
-                                               f"rounded {rounded_db:.3f} dB "
-                                               f"sub-filters {filtered_db:.3f} dB")
+    for k, (pair, target_db, noise, phase) in enumerate(zip(pairs, targets_db, noises, phases)):
+        judge_measure(bench, stimulus, k, pair, fe_gain, codes, target_db, noise, phase)
     s.wait_play()
     return finish(bench, build_dir)
+
+
+def snr_white_case(build_dir, rate, pw50, seed, targets_db=TARGETS_DB, phase=None):
+    """SNR from the record's ENERGY and MSE on white ADC noise, 12 to 30 dB.
+
+    Each measure covers two gates of 30,000 PRBS15 data bits, and the
+    instance must read within 0.3 dB of the floating-point model. The log
+    also gives the model's figure with the instance's rounding and its
+    figure through the timing unit's sub-filters. With phase given, the
+    T-instants sit that many ADC samples after a sample, else the gates end
+    half a T after their last T-instant.
+    """
+    bench = Bench(rate=rate, pw50=pw50, amplitude=AMPLITUDE, noise_rms=0.0, seed=seed)
+    return white_measures(build_dir, bench, targets_db, [phase] * len(targets_db))
+
+
+def snr_phase_case(build_dir, rate, pw50, seed, phases, target_db=12.0):
+    """SNR on white ADC noise at one target, a measure for each T-instant phase.
+
+    The measures are those of snr_white_case, the taps fitted on the first
+    gate, at the first phase.
+    """
+    bench = Bench(rate=rate, pw50=pw50, amplitude=AMPLITUDE, noise_rms=0.0, seed=seed)
+    return white_measures(build_dir, bench, [target_db] * len(phases), phases)
 
 
 # One test per rate and PW50/T, seeds fixed per row
@@ -201,4 +240,17 @@ test_table(snr_white_case, {
     "snr_white_3600_pw20": (3.6,  2.0, 73),
     "snr_white_3600_pw25": (3.6,  2.5, 74),
     "snr_white_3600_pw30": (3.6,  3.0, 75),
+})
+
+# At 1.92 Gb/s a T is two ADC samples, so every T-instant of a gate has the
+# same phase. The rows above place them on samples, these half-way between.
+test_table(snr_white_case, {
+    "snr_white_1920_half_pw20": (1.92, 2.0, 76, TARGETS_DB, 0.5),
+    "snr_white_1920_half_pw25": (1.92, 2.5, 77, TARGETS_DB, 0.5),
+    "snr_white_1920_half_pw30": (1.92, 3.0, 78, TARGETS_DB, 0.5),
+})
+
+# Eight phases an eighth of a sample apart at 12 dB
+test_table(snr_phase_case, {
+    "snr_phase_1920_pw20": (1.92, 2.0, 79, tuple(step / 8.0 for step in range(8))),
 })
