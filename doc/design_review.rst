@@ -245,6 +245,10 @@ engines themselves.
        -0.133 to +1.903 dB off the model, and eight of the 15 fail at 2.7 to
        3.3 Gb/s, with the instance above the model, as known failures (the
        sub-filters pass 0.52 of the noise power at 0.45 cycles per sample).
+       At 1.92 Gb/s every T-instant of a gate falls at one mu, and with
+       the T-instants half-way between ADC samples snr_white_1920_half_pw20
+       reads up to +0.353 dB and snr_phase_1920_pw20 up to +0.336 dB, both
+       known failures.
    * - R14
      - Average with four phases at 1.92 Gb/s -0.2 %: pass 3 is 1.5 input
        samples late, and a single carry left mu above one. A negative
@@ -539,6 +543,13 @@ target that runs each.
      - top-level tests
      - seven pass in both simulators, and eight fail in 18 measures at 2.7
        to 3.3 Gb/s in both simulators, known failures (R13)
+     - ``make test``
+   * - tb.snr_white_1920_half_pw20 to snr_white_1920_half_pw30 (3 tests),
+       tb.snr_phase_1920_pw20
+     - top-level tests
+     - the PW50/T 2.5 and 3.0 tests pass in both simulators, and
+       snr_white_1920_half_pw20 (3 measures) and snr_phase_1920_pw20
+       (3 measures) fail in both simulators, known failures (R13)
      - ``make test``
    * - tb.stream_queued
      - top-level test

@@ -293,23 +293,38 @@ The sub-filters also decide how much white noise near the Nyquist frequency
 reaches the T-samples. A real filter has a real response at 0.5 cycles per
 sample, where a delay of half a sample needs a quarter turn, so every bank
 loses that band at mu near 0.5. The script's study run also prints the
-power gain of the unit's taps on white noise, averaged over mu.
+power gain of the unit's taps on white noise at fixed values of mu and
+averaged over mu, as in the table below. The last column is the gain over
+the whole band, the sum of the squared taps. The gains at 1 - mu are within
+0.003 of those at mu.
 
-========================== ===== ===== ===== ===== ===== =====
-Cycles per sample          0.30  0.35  0.40  0.45  0.48  0.50
-========================== ===== ===== ===== ===== ===== =====
-Power gain, mean over mu   0.99  1.03  0.93  0.52  0.28  0.23
-========================== ===== ===== ===== ===== ===== =====
+====== ==== ==== ==== ==== ==== ==== ====
+mu     0.30 0.35 0.40 0.45 0.48 0.50 Band
+====== ==== ==== ==== ==== ==== ==== ====
+0      0.99 1.02 0.91 0.63 0.51 0.49 0.93
+1/8    1.00 1.03 0.93 0.59 0.43 0.39 0.92
+1/4    1.00 1.03 0.94 0.52 0.27 0.21 0.91
+3/8    0.99 1.02 0.94 0.45 0.13 0.06 0.89
+1/2    0.98 1.02 0.94 0.42 0.08 0.00 0.89
+Mean   0.99 1.03 0.93 0.52 0.28 0.23 0.91
+====== ==== ==== ==== ==== ==== ==== ====
 
 From about 2.7 to 3.3 Gb/s this band folds to T-frequencies where the EPR4
 equalizer has gain, so on white ADC noise the equalized error of the
 instance holds less noise than that of band-limited T-samples, and the SNR
-that it measures reads high (section SNR Floor). A gain near one up to the
+that it measures reads high (section SNR Floor). Across a gate at these
+rates mu runs through many values, and the mean over mu applies. At 1.92 Gb/s
+without frequency offset a T is exactly two samples, so every T-instant of a
+gate falls at the same mu, and the band near 0.5 cycles per sample folds to
+T-frequencies near zero. The loss is then that of one row of the table, the
+largest with the T-instants half-way between samples. The sub-filter taps at
+mu = 0 are a least-squares fit over the whole mu range rather than a plain
+pass-through, so they also lose part of that band. A gain near one up to the
 Nyquist frequency would need taps that give up the interpolation error of
 the 3.6 Gb/s readback, which lies in the same band. A least-squares search
-of tables of the present structure, run outside the make targets, found
-none that kept the errors at 1.92 and 3.6 Gb/s and brought the white-noise
-tests of section SNR Floor within 0.3 dB.
+of tables of the present structure, run outside the make targets, found none
+that kept the errors at 1.92 and 3.6 Gb/s and brought the white-noise tests
+of section SNR Floor within 0.3 dB.
 
 Offset Stream
 -------------
@@ -1127,45 +1142,75 @@ each measure is found by bisection on those samples, so the model reads the
 target within 0.007 dB. At 3.6 Gb/s on PW50/T 2.0 the noise-free channel
 reads 28.32 dB, and that test's last measure runs without noise. The log of
 each test also gives the model's figure through the sub-filters of section
-Interpolator in place of the band-limited interpolation.
+Interpolator in place of the band-limited interpolation. Each gate ends half
+a T after its last T-instant, which puts every T-instant of a 1.92 Gb/s
+gate on an ADC sample. The snr_white_1920_half tests put them half-way
+between samples instead.
 
 The table gives the instance's SNR minus the model's for each measure, and
 the range of the instance's SNR minus the sub-filter figure over the four
 measures. Verilator and the simulator give the same figures to 1 mdB. The
 noise rms ahead of the ADC's rounding runs from 3.88 to 6.22 LSB at 12 dB,
-1.93 to 3.06 LSB at 18 dB, 0.89 to 1.45 LSB at 24 dB and 0.19 to 0.66 LSB
+1.93 to 3.06 LSB at 18 dB, 0.89 to 1.45 LSB at 24 dB and 0.19 to 0.67 LSB
 at 30 dB, and the log gives it for each measure.
 
-=================== ==== ====== ====== ====== ====== ====== ================
-Test                Gb/s PW50/T 12 dB  18 dB  24 dB  30 dB  Less sub-filters
-=================== ==== ====== ====== ====== ====== ====== ================
-snr_white_1920_pw20 1.92 2.0    +0.227 +0.220 +0.168 -0.012 -0.146 to -0.066
-snr_white_1920_pw25 1.92 2.5    +0.115 +0.122 +0.079 -0.025 -0.188 to -0.071
-snr_white_1920_pw30 1.92 3.0    +0.024 +0.050 +0.004 -0.116 -0.200 to -0.070
-snr_white_2700_pw20 2.7  2.0    +0.415 +0.434 +0.621 +1.223 -0.121 to -0.059
-snr_white_2700_pw25 2.7  2.5    +0.584 +0.592 +0.591 +0.599 -0.166 to -0.096
-snr_white_2700_pw30 2.7  3.0    +0.758 +0.688 +0.596 +0.286 -0.180 to -0.099
-snr_white_3000_pw20 3.0  2.0    +0.116 +0.209 +0.515 +1.903 -0.128 to -0.054
-snr_white_3000_pw25 3.0  2.5    +0.195 +0.222 +0.292 +0.526 -0.101 to -0.055
-snr_white_3000_pw30 3.0  3.0    +0.348 +0.324 +0.283 +0.021 -0.123 to -0.046
-snr_white_3300_pw20 3.3  2.0    -0.050 -0.015 +0.102 +0.533 -0.136 to -0.070
-snr_white_3300_pw25 3.3  2.5    -0.038 -0.006 +0.048 +0.375 -0.125 to -0.057
-snr_white_3300_pw30 3.3  3.0    -0.001 +0.009 +0.069 +0.275 -0.136 to -0.061
-snr_white_3600_pw20 3.6  2.0    -0.076 -0.076 -0.112 -0.133 -0.114 to -0.074
-snr_white_3600_pw25 3.6  2.5    -0.073 -0.066 -0.045 +0.034 -0.111 to -0.078
-snr_white_3600_pw30 3.6  3.0    -0.061 -0.060 +0.004 +0.186 -0.115 to -0.076
-=================== ==== ====== ====== ====== ====== ====== ================
+======================== ==== ====== ====== ====== ====== ====== ================
+Test                     Gb/s PW50/T 12 dB  18 dB  24 dB  30 dB  Less sub-filters
+======================== ==== ====== ====== ====== ====== ====== ================
+snr_white_1920_pw20      1.92 2.0    +0.227 +0.220 +0.168 -0.012 -0.146 to -0.066
+snr_white_1920_pw25      1.92 2.5    +0.115 +0.122 +0.079 -0.025 -0.188 to -0.071
+snr_white_1920_pw30      1.92 3.0    +0.024 +0.050 +0.004 -0.116 -0.200 to -0.070
+snr_white_1920_half_pw20 1.92 2.0    +0.346 +0.353 +0.339 +0.229 -0.129 to -0.053
+snr_white_1920_half_pw25 1.92 2.5    +0.176 +0.189 +0.171 +0.086 -0.141 to -0.061
+snr_white_1920_half_pw30 1.92 3.0    +0.067 +0.084 +0.057 -0.037 -0.117 to -0.059
+snr_white_2700_pw20      2.7  2.0    +0.415 +0.434 +0.621 +1.223 -0.121 to -0.059
+snr_white_2700_pw25      2.7  2.5    +0.584 +0.592 +0.591 +0.599 -0.166 to -0.096
+snr_white_2700_pw30      2.7  3.0    +0.758 +0.688 +0.596 +0.286 -0.180 to -0.099
+snr_white_3000_pw20      3.0  2.0    +0.116 +0.209 +0.515 +1.903 -0.128 to -0.054
+snr_white_3000_pw25      3.0  2.5    +0.195 +0.222 +0.292 +0.526 -0.101 to -0.055
+snr_white_3000_pw30      3.0  3.0    +0.348 +0.324 +0.283 +0.021 -0.123 to -0.046
+snr_white_3300_pw20      3.3  2.0    -0.050 -0.015 +0.102 +0.533 -0.136 to -0.070
+snr_white_3300_pw25      3.3  2.5    -0.038 -0.006 +0.048 +0.375 -0.125 to -0.057
+snr_white_3300_pw30      3.3  3.0    -0.001 +0.009 +0.069 +0.275 -0.136 to -0.061
+snr_white_3600_pw20      3.6  2.0    -0.076 -0.076 -0.112 -0.133 -0.114 to -0.074
+snr_white_3600_pw25      3.6  2.5    -0.073 -0.066 -0.045 +0.034 -0.111 to -0.078
+snr_white_3600_pw30      3.6  3.0    -0.061 -0.060 +0.004 +0.186 -0.115 to -0.076
+======================== ==== ====== ====== ====== ====== ====== ================
 
-Eighteen measures in eight tests miss the limit, each with the instance
-above the model, and the eight tests are listed as known failures. The
-instance reads 0.046 to 0.200 dB below the sub-filter figure in all 60
+Twenty-one measures in nine tests miss the limit, each with the instance
+above the model, and the nine tests are listed as known failures. The
+instance reads 0.046 to 0.200 dB below the sub-filter figure in all 72
 measures, which leaves the sub-filters' loss of the band near the Nyquist
 frequency as the cause of the excess. At 12 to 24 dB that loss is of white
-noise, at 2.7 and 3.0 Gb/s. At 30 dB it is also of aliased readback, which
-puts the model's noise-free floor near 30 dB on PW50/T 2.0 (30.97 dB at
-2.7 Gb/s, 30.26 dB at 3.0 Gb/s and 31.93 dB at 3.3 Gb/s). The model then
-reaches 30 dB with little noise, while the sub-filters pass less of the
-aliased part.
+noise, at 2.7 and 3.0 Gb/s and at 1.92 Gb/s with the T-instants half-way
+between samples. At 30 dB it is also of aliased readback, which puts the
+model's noise-free floor near 30 dB on PW50/T 2.0 (30.97 dB at 2.7 Gb/s,
+30.26 dB at 3.0 Gb/s and 31.93 dB at 3.3 Gb/s). The model then reaches
+30 dB with little noise, while the sub-filters pass less of the aliased
+part.
+
+At 1.92 Gb/s the loss is that of the single mu at which the T-instants fall
+(section Interpolator). snr_phase_1920_pw20 takes one 12 dB measure at each
+of eight positions of the T-instants between ADC samples, on PW50/T 2.0 with
+the taps fitted at the first. The table gives its figures, the same in both
+simulators.
+
+============ ========== ========= ============ ==============
+T-instant    Noise, LSB Model, dB Instance, dB Less model, dB
+============ ========== ========= ============ ==============
+0            5.947      12.001    12.224       +0.223
+1/8 sample   5.904      11.999    12.231       +0.232
+1/4 sample   5.976      11.999    12.274       +0.275
+3/8 sample   5.917      12.000    12.323       +0.323
+1/2 sample   5.946      12.000    12.336       +0.336
+5/8 sample   5.912      12.000    12.325       +0.325
+3/4 sample   5.938      12.001    12.281       +0.280
+7/8 sample   5.935      12.001    12.222       +0.221
+============ ========== ========= ============ ==============
+
+The measures from 3/8 to 5/8 of a sample miss the limit, and the test is
+listed as a known failure. The instance reads 0.056 to 0.076 dB below the
+sub-filter figure in every measure.
 
 Synthesis
 ---------
