@@ -37,6 +37,8 @@ COEF_FRAC = 10
 HARMONICS = 4
 FREQ_POINTS = 600
 MU_POINTS = 64
+FREQ_GRID = (np.arange(FREQ_POINTS) + 0.5) / (2 * FREQ_POINTS)
+MU_GRID = (np.arange(MU_POINTS) + 0.5) / MU_POINTS
 
 # Structures of the study as (taps, polynomial order + 1, mu segments), and
 # the readback bands, in cycles per sample, that its error is split into
@@ -111,8 +113,8 @@ def error_terms(period, taps=TAPS, first_tap=FIRST_TAP, order=ORDER, segments=1)
     above one, each equal part of the mu range has its own polynomial in
     the local fraction.
     """
-    freq = (np.arange(FREQ_POINTS) + 0.5) / (2 * FREQ_POINTS)
-    mus = (np.arange(MU_POINTS) + 0.5) / MU_POINTS
+    freq = FREQ_GRID
+    mus = MU_GRID
     phasor = np.exp(2j * np.pi * np.outer(freq, np.arange(taps) + first_tap))
     power = readback_power(freq, period)
     signal = np.sum(power * equalizer_power(freq * period, period))
@@ -210,11 +212,10 @@ def study(coef):
     print("at fixed mu and averaged over mu")
     print()
     freqs = np.asarray(STUDY_NOISE_FREQS)
-    band = (np.arange(FREQ_POINTS) + 0.5) / (2 * FREQ_POINTS)
     print(f"{'mu':>6}" + "".join(f"{f:7.2f}" for f in freqs) + f"{'Band':>7}")
     rows = [(f"{mu:6.3f}", [mu]) for mu in STUDY_NOISE_MUS] + [(f"{'mean':>6}", None)]
     for label, mus in rows:
-        gains = np.append(noise_gain(coef, freqs, mus), noise_gain(coef, band, mus).mean())
+        gains = np.append(noise_gain(coef, freqs, mus), noise_gain(coef, FREQ_GRID, mus).mean())
         print(label + "".join(f"{g:7.3f}" for g in gains))
 
 
@@ -455,7 +456,7 @@ def response(coef, freq, mus=None):
     mu range.
     """
     if mus is None:
-        mus = (np.arange(MU_POINTS) + 0.5) / MU_POINTS
+        mus = MU_GRID
     mus = np.asarray(mus, dtype=np.float64)
     taps = np.arange(TAPS) + FIRST_TAP
     phasor = np.exp(2j * np.pi * freq[:, None, None] * (taps[None, None, :] - mus[None, :, None]))
