@@ -148,6 +148,19 @@ def fit_gate(samples, bit_times, bits, levels, delay, skip=200, dc=0.0, asym=0,
                                     skip, dc, asym, interpolate)
 
 
+def equalized(samples, bit_times, delay, fe_gain, codes, dc=0.0, asym=0,
+              interpolate=reference.interpolate_farrow):
+    """Equalizer output of the instance's words at bit_times.
+
+    The front-end output, the T-samples that interpolate takes and y are
+    rounded to integers and saturated to the ranges of the instance's words.
+    """
+    fe = frontend(samples, fe_gain, dc, asym)
+    t_samples = np.clip(np.rint(interpolate(fe, bit_times)), -512, 511)
+    return np.clip(np.rint(causal_matrix(t_samples, delay) @ (np.asarray(codes) / TAP_UNITY)),
+                   -512, 511)
+
+
 def snr_with(samples, bit_times, bits, levels, delay, fe_gain, codes, skip=200, dc=0.0,
              asym=0, interpolate=reference.interpolate_farrow):
     """SNR of a gate equalized with the given gain and taps.
@@ -158,9 +171,6 @@ def snr_with(samples, bit_times, bits, levels, delay, fe_gain, codes, skip=200, 
     e^2 = (y - yhat)^2 over the data bits from skip to the eighth last.
     """
     desired = reference.ideal_output(bits, np.asarray(levels, dtype=np.float64))
-    fe = frontend(samples, fe_gain, dc, asym)
-    t_samples = np.clip(np.rint(interpolate(fe, bit_times)), -512, 511)
-    y = np.clip(np.rint(causal_matrix(t_samples, delay) @ (np.asarray(codes) / TAP_UNITY)),
-                -512, 511)
+    y = equalized(samples, bit_times, delay, fe_gain, codes, dc, asym, interpolate)
     error = (y - desired)[skip:-8]
     return float(10.0 * np.log10(np.sum(desired[skip:-8] ** 2) / np.sum(error ** 2)))

@@ -38,21 +38,18 @@ def model_sums(bench, samples, info, fe_gain, codes, rounded=False, offset=0,
     samples start at ADC sample offset of the record. Without rounding the
     front-end gain and the taps are applied in floating point to the
     T-samples that interpolate takes, band-limited ones by default. With
-    rounding the front-end output, the T-samples and y are rounded and
-    saturated as calibrate.snr_with does.
+    rounding y is calibrate.equalized, in the instance's words.
     """
     first, end = info.first_sample_bit, info.last_sample_bit + 1
     times = bench.sample_times(info)[first:end] - offset
     levels = np.asarray(checker.target_levels(info.target, bench.setup), dtype=np.float64)
     desired = reference.ideal_output(bench.track.bits()[first:end], levels)
-    taps = np.asarray(codes, dtype=np.float64) / calibrate.TAP_UNITY
     delay = bench.delay(info.target)
 
     if rounded:
-        front = calibrate.frontend(samples, fe_gain)
-        x = np.clip(np.rint(interpolate(front, times)), -512, 511)
-        y = np.clip(np.rint(calibrate.causal_matrix(x, delay) @ taps), -512, 511)
+        y = calibrate.equalized(samples, times, delay, fe_gain, codes, interpolate=interpolate)
     else:
+        taps = np.asarray(codes, dtype=np.float64) / calibrate.TAP_UNITY
         front = calibrate.FE_SCALE * fe_gain / calibrate.FE_UNITY * samples.astype(np.float64)
         y = calibrate.causal_matrix(interpolate(front, times), delay) @ taps
 
